@@ -1,0 +1,487 @@
+Rubellite-PSM specification
+===========================
+
+Rubellite-PSM is the power-saving controller of a 50G-class PON ONU. It decides
+when the optics and SerDes may doze or sleep, sequences their power domains,
+keeps downstream frame time on the 32.768 kHz sleep clock while the receiver is
+off, and turns the transmitter on ahead of every upstream burst it can reach.
+The ports and registers are specified in the Rubellite-PSM interface document.
+This document describes what the block does with them.
+
+Clocks and time
+---------------
+
+The main clock ``i_clk`` runs at 622.08 MHz in every state. A downstream frame
+is 125 µs, which is 77,760 main cycles. While the CDR is locked the main clock
+is traceable to the OLT. While the receiver is off the SoC feeds it from a local
+reference that may be off by up to ±100 ppm, so we never carry downstream time
+on main cycles across a receiver-off interval.
+
+The sleep clock ``i_sleep_clk`` is an always-on 32.768 kHz oscillator with an
+offset of up to ±150 ppm and a wander of up to 1 ppm/s. Only the sleep timebase
+core runs on it. A sleep tick is one period of the sleep clock. The ratio of
+main cycles per tick is nominally 18,984.375. It is held as an unsigned fixed
+point number with 15 integer and ``FRAC_WIDTH`` fraction bits, and software sees
+it as 15.32.
+
+The local time ``o_local_time`` is a free-running 32-bit count of main cycles,
+zero at the first cycle after the main reset, wrapping at 2^32. Grant start
+times are given in it. All comparisons of local times are modular: time ``a``
+is before ``b`` when the 32-bit difference ``b - a`` read as signed is
+positive.
+
+The frame strobe is a one-cycle internal pulse at every frame start. While the
+framer is in sync it is the registered ``i_frame_sync``. Otherwise the frame
+timer flywheels on 77,760 cycles from the last frame start or from the last
+timebase snapshot. Every timer of the engine and of negotiation counts frame
+strobes. A timer started with the value N expires at the N-th frame strobe after
+it is started. N = 0 expires in the cycle after it is started.
+
+Parameters
+----------
+
+=================  ==========  =======  =============================================
+Parameter          Range       Default  Meaning
+=================  ==========  =======  =============================================
+``GRANT_DEPTH``    8 to 32     16       Grant records the queue holds
+``NUM_CLASSES``    4 to 16     8        Watched ingress classes
+``NUM_DOMAINS``    4 to 8      6        Power domains
+``FRAC_WIDTH``     24 to 32    32       Fraction bits of the ratio and frame phase
+``DOMAIN_KIND``    see below            Kind of each domain
+=================  ==========  =======  =============================================
+
+Domains are indexed in dependency order, lowest first. Each has a kind: PLL and
+SERDES serve both paths, RX and CDR serve the receive path, TX is the
+transmitter. The three shipped builds are:
+
+=========  ==========================================================  =====  =======  ====
+Build      Domains 0 upward                                            Depth  Classes  Frac
+=========  ==========================================================  =====  =======  ====
+minimum    PLL, RX, SERDES, TX                                         8      4        24
+default    PLL, RX, CDR, SERDES, SERDES, TX                            16     8        32
+maximum    PLL, PLL, RX, CDR, SERDES, SERDES, TX, TX                   32     16       32
+=========  ==========================================================  =====  =======  ====
+
+The receive path is every domain that is not TX. The transmit path is every TX
+domain.
+
+Power states
+------------
+
+The engine holds ten states. Each has a power target, and every transition
+takes one cycle.
+
+================  =============  ==========================================
+State             Target         Transmitter
+================  =============  ==========================================
+active-held       full           on while in sync
+active-free       full           on while in sync
+doze-aware        full           on while in sync
+doze              receive path   on demand, while in sync
+sleep-aware       full           on while in sync
+asleep            off            off
+listen            receive path   on demand, while in sync
+watch-aware       full           on while in sync
+watch-off         off            off
+watch-on          receive path   on demand, while in sync
+================  =============  ==========================================
+
+Transmission is allowed in every state except asleep and watch-off. The
+receiver is off in asleep and watch-off. These two are the receiver-off states,
+and a stay in one of them is a receiver-off interval.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+The engine leaves reset in active-held and starts the hold timer with
+``T_HOLD``. When it expires the engine moves to active-free.
+
+In active-free the engine looks at the preferred mode ``CTRL.MODE``. It moves to
+that mode's aware state, and hands a request of the mode's type to negotiation,
+in the first cycle in which all of these hold:
+
+* power saving is enabled (``CTRL.PS_EN``),
+* the mode is allowed by the OLT (its bit of the sleep-allow mask),
+* no wake cause is pending (see below),
+* for cyclic and watchful sleep, the estimator is locked and there is no
+  timebase fault.
+
+A ``CTRL.MODE`` of 3 selects no mode, and the engine stays in active-free.
+
+In the aware state the aware timer runs for ``T_AWARE`` frames. The engine
+moves on to the mode's low-power state once every condition below holds:
+
+* the aware timer has expired,
+* the last request acknowledged by the OLT is the mode's request and no request
+  has been handed to negotiation since,
+* no burst is in progress,
+* for cyclic and watchful sleep, no grant is queued and the current interval is
+  armed (see Arming).
+
+For cyclic and watchful sleep the engine asks the timebase to arm the coming
+receiver-off interval as soon as the first three conditions and "no grant
+queued" hold, and then waits for the armed flag.
+
+The low-power states behave as follows.
+
+* doze: the receive path stays on and the transmitter follows grant demand. The
+  low-power timer runs for ``T_LOWPOWER`` frames from entry, and at its expiry
+  the engine returns to doze-aware. It goes back to doze when the doze-aware
+  exit conditions hold again. No new request is sent, because the OLT's
+  acknowledgment still stands.
+* cyclic sleep: asleep lasts until the timed wake, and the engine moves to
+  listen. The receiver-off interval is ``T_LOWPOWER`` frames long. Listen keeps
+  the receive path on for ``T_LISTEN`` frames from the timed wake, and then the
+  engine returns to sleep-aware, where the aware timer runs again.
+* watchful sleep: watch-off lasts until the timed wake, and the engine moves to
+  watch-on. The receiver-off interval is ``T_SLEEP`` frames long. In watch-on the
+  listen timer runs for ``T_LISTEN`` frames. When it has expired, and no burst
+  is in progress and no grant is queued, the engine arms the next interval and
+  moves to watch-off once it is armed. The low-power timer starts with
+  ``T_LOWPOWER`` frames when the engine first enters watch-off from watch-aware.
+  When it has expired and the engine is in watch-on, the engine returns to
+  watch-aware instead of arming another interval.
+
+Wake causes
+~~~~~~~~~~~
+
+Each wake cause belongs to one of three ranks, forced before remote before
+local.
+
+==============  ========  ==========================================================
+Cause           Rank      Condition
+==============  ========  ==========================================================
+forced          forced    a grant record with the forced-wake flag is offered
+remote          remote    the sleep-allow mask no longer holds the current mode's
+                          bit (sleep-allow off, mode withdrawn, operational state
+                          lost)
+traffic         local     a class occupancy over its threshold, or the urgent class
+                          not empty
+software        local     ``CTRL.SW_WAKE`` written with 1, or ``CTRL.PS_EN`` low
+timebase        local     a timebase fault, in the cyclic and watchful states only
+==============  ========  ==========================================================
+
+In any aware or low-power state a pending cause moves the engine to active-held
+in the next cycle, restarts the hold timer and hands an awake request to
+negotiation. The cause of highest rank present in that cycle is recorded in
+``CAUSE`` and counted. Within the local rank traffic comes before software,
+and software before timebase. A forced wake in active-held or active-free moves
+the engine to active-held and restarts the hold timer, with nothing recorded or
+counted. In active-free a pending traffic, remote or timebase cause blocks
+entry to the mode it concerns.
+
+A failed sleep request (see Negotiation) moves the engine to active-held only
+while it is still in that mode's aware state. The engine records the cause as
+request failure and hands no awake request to negotiation.
+
+When the OLT revokes sleep-allow in the same cycle as the aware timer expires,
+the revoke wins: the engine goes to active-held, not to the low-power state.
+
+Wake latency
+~~~~~~~~~~~~
+
+From a wake cause at the ports to the first change of ``o_pwr_req`` takes at
+most 6 cycles. The design takes the counts below. The change is the reversal of
+a domain in flight or the request of the first domain allowed to rise. A TX
+domain also waits for receiver sync.
+
+=====================================  ======  ========================================
+Cause                                  Cycles  Stages
+=====================================  ======  ========================================
+traffic, urgent class                  4       input flop, compare flop, engine, request
+sleep-allow off, mode withdrawn,       4       input flop, allow-mask flop, engine,
+operational state lost                         request
+forced-wake flag                       3       input flop, engine, request
+timed wake, timebase fault, software   2       from the synchronizer or register
+                                               output: engine, request
+=====================================  ======  ========================================
+
+The forced-wake flag is taken from ``i_grant_valid`` and ``i_grant_forced``
+whether ``o_grant_ready`` is high or not, once per record, so a full grant queue
+never delays it. A record counts once from the first cycle it is offered until
+it is accepted.
+
+Power sequencer
+---------------
+
+The sequencer turns the engine's target into one request level per domain. The
+wanted level of a domain is:
+
+=============  =========================  ===================================
+Target         receive-path domain        TX domain
+=============  =========================  ===================================
+full           1                          receiver sync
+receive path   1                          transmitter demand and receiver sync
+off            0                          0
+=============  =========================  ===================================
+
+Receiver sync here is ``i_rx_sync`` registered once. Every acknowledgment
+passes a two-flop synchronizer before the sequencer uses it.
+
+The PMU contract is as follows. The PMU samples each request on ``i_clk``. When
+a domain is idle and its request differs from its state, it starts a transition
+and finishes it whatever the request does meanwhile. The acknowledgment is the
+domain's state, and it changes only at the end of a transition.
+
+Normally one transition is in flight at a time. When none is, the sequencer
+picks the highest domain whose request must fall, or else the lowest domain
+whose request must rise, and changes its request. The transition ends when the
+synchronized acknowledgment equals the request. Raising in ascending and
+lowering in descending index order keeps the dependency order, because every
+lower domain has finished before a higher one starts.
+
+Each transition loads the domain's ``TIMEOUT`` register, counted in main cycles.
+If it runs out, the domain's fault bit is set, the timeout is counted and
+interrupts, the request level is kept, and the walk moves on. A domain that
+timed out counts as finished. If the synchronized acknowledgment of a finished
+domain with its request high falls, that is a dropped acknowledgment: the fault
+bit is set, it is counted and interrupts, and the request stays high.
+
+When the wanted level of the domain in flight flips, its request reverses in the
+next cycle. This reversal is the first power request of a wake. The PMU will
+finish the transition it has started, so the domain stays in flight until its
+acknowledgment has reached the abandoned level and then the new level. The
+acknowledgment passing through the abandoned level is expected and is no fault.
+The timeout is reloaded at the reversal and again when the abandoned level is
+reached.
+
+Transmitter requests are ANDed with registered receiver sync at the output flop.
+When sync drops, every TX request falls in the next cycle whatever the walk is
+doing, and each such domain is tracked as a transition of its own with its own
+timeout. This is the one case in which more than one transition is in flight.
+
+During the main reset every request is low. Each domain whose acknowledgment is
+still high then has a transition in flight downward, which the PMU finishes.
+For the first three cycles after reset the sequencer changes no request while
+the synchronizers fill. It then treats every domain whose synchronized
+acknowledgment is high as in flight downward, waits for each to fall (with its
+timeout), and only then raises domains in order.
+
+The transmitter is acknowledged (for the grant scheduler) when every TX domain
+has its request high and its synchronized acknowledgment high.
+
+Negotiation
+-----------
+
+OLT events arrive on a valid/ready port that is ready in every cycle out of
+reset. Each accepted event is registered, and acts in the following cycle.
+
+================  ===========================================================
+Event             Effect
+================  ===========================================================
+sleep-allow on    the sleep-allow mask becomes the event's mask
+sleep-allow off   the mask becomes 0
+acknowledgment    if a request of the same type is in flight, it is
+                  acknowledged; otherwise it is ignored and counted as mismatched
+operational       the mask becomes 0, the request in flight and the pending
+state lost        request are dropped without a count, and no acknowledgment
+                  stands any longer
+================  ===========================================================
+
+Sleep-allow is off after reset. The mask has one bit per mode (doze, cyclic,
+watchful).
+
+Requests go to the PLOAM engine on a valid/ready port. Negotiation holds one
+request in flight, sent and waiting for its acknowledgment, and one pending,
+waiting to be sent. The pending request is offered when nothing is in flight,
+and goes in flight when the PLOAM engine takes it. A new request from the engine
+replaces the pending one. If a request of another type is in flight, the new
+request supersedes it: retries stop, the old request is counted as superseded,
+and the new one is sent next.
+
+A request in flight that is not acknowledged within ``RETRY.INTERVAL`` frames
+of being sent is sent again and counted as a retry, up to ``RETRY.LIMIT``
+times. When the interval after the last send runs out, the request fails: it is
+counted, it interrupts, and the engine is told its type. A matching
+acknowledgment records the type as the last acknowledged request. That record is
+cleared whenever the engine hands over a new request.
+
+Wake-on-traffic detector
+------------------------
+
+Each class's 16-bit occupancy is registered at the port, compared with its
+threshold, and the result is registered. A class wakes when its occupancy is
+greater than its threshold, so a threshold of 0xFFFF never wakes. The urgent
+class, when enabled, wakes when its occupancy is not zero. The traffic level is
+the OR of all classes and goes to the engine exactly two cycles after the
+occupancy changes at the port. The level blocks entry to low-power states while
+it is high, and is a wake cause in every aware and low-power state. Thresholds
+and the urgent class index above ``NUM_CLASSES`` - 1 have no effect.
+
+Timekeeping
+-----------
+
+Tick stamps
+~~~~~~~~~~~
+
+The timebase core counts sleep ticks in a 16-bit Gray counter that the main side
+synchronizes. The main side stamps each increment with the local time. The
+two to three cycle synchronizer delay cancels in the ratio, and we subtract it
+once when we form an anchor.
+
+Estimator
+~~~~~~~~~
+
+The estimator predicts the stamp of the next tick by adding the ratio to the
+last prediction at each tick. At each frame strobe while in sync it takes the
+phase error e of the latest tick, the stamp minus its prediction, in cycles.
+
+* When |e| exceeds ``EST_OUTLIER.THRESH`` (default 64 cycles) the sample is
+  rejected and counted. ``EST_OUTLIER.RUN`` rejections in a row re-initialize the
+  prediction from the latest stamp, keep the ratio, clear the lock flag and
+  interrupt.
+* Otherwise the ratio gains Ki·e and the prediction Kp·e. Kp and Ki are
+  unsigned 0.16 fractions (default 1/4 and 1/256). The multiplies are serial
+  and finish within the frame.
+
+At the first in-sync frame strobe after a receiver-off interval or a loss of
+sync, the estimator measures e, then reloads the prediction from the latest
+stamp with nothing counted. After a receiver-off interval it also corrects the
+ratio by e divided by the ticks since the last in-sync update, so that wander
+accumulated over many sleeps is removed (the division is serial). A
+correction larger than the outlier threshold per tick is not applied.
+
+The lock flag sets after ``EST_LOCK.RUN`` accepted updates in a row with |e| at
+most ``EST_LOCK.BOUND``. It clears on reset, on a timebase fault, on an outlier
+re-initialization and on a ratio load. The engine enters cyclic and watchful
+sleep only while it is set. Software may load a stored ratio (``RATIO_LOAD``);
+the loaded ratio replaces the current one at once and the prediction restarts.
+
+With the default gains the ratio settles within 2 ppm of the true ratio within
+64 frames of a 50 ppm step, and acquires from the reset ratio at ±150 ppm.
+
+Arming
+~~~~~~
+
+Every receiver-off interval is armed by one transfer to the core: in the aware
+state before asleep or watch-off, and in watch-on before each further watch-off.
+An arm carries the early-wake point. While the framer is in sync it also
+carries the anchor (the tick count, the SFC and the frame phase at that tick)
+and the ratio. Otherwise the core keeps its running prediction.
+
+The early-wake point is the interval's end minus the sum of the receive-path
+``LOCK_TIME`` registers, minus the drift guard (interval frames times
+``DRIFT_GUARD`` cycles per frame, 8.8 fixed point, default 150 ppm of a frame),
+minus one tick. The interval starts at the arm. An interval shorter than its
+wake lead fires at once and is spent with the receiver on.
+
+The armed flag rises when the transfer completes. It falls at a new arm
+request, in the cycle the timed wake is reported (so the engine never enters a
+receiver-off state on an arm that has fired), and when the sleep domain resets.
+The timed wake fires once per arm. A timed wake that arrives in any state other
+than asleep or watch-off is ignored.
+
+Core prediction
+~~~~~~~~~~~~~~~
+
+The core advances a frame-phase accumulator by the ratio at every tick, wrapping
+the phase at 77,760 cycles and carrying into a 51-bit superframe count that wraps
+at 2^51. From each arm until the framer regains sync it publishes a snapshot
+(tick count, SFC, phase) about every four ticks. The main side loads the frame
+timer from each, aligned through the tick stamps, so the frame timer drives
+``o_pred_frame_start`` and ``o_pred_sfc`` with ``o_pred_valid`` high. A listen
+window must cover the receive-path lock times, sync acquisition and about four
+ticks for the next arm.
+
+At the first frame sync after a receiver-off interval the frame timer records
+the signed phase error of the prediction: the cycle of the actual frame start
+minus the cycle of the nearest predicted frame start. It is shown in
+``PHASE_ERR`` and interrupts. The target is an error within 622 cycles (1 µs)
+for sleeps up to 200 ms at any offset within ±150 ppm and wander up to 1 ppm/s.
+
+Phase budget for a 200 ms sleep (6,554 ticks, 124.4 million cycles): 622
+cycles. A ratio error of 2 ppm costs 249 and 1 ppm/s wander costs 12. The anchor
+and stamps cost 3, and 100 ppm of main-clock error over one snapshot interval
+costs 8, which leaves about 4.8 ppm for the ratio.
+
+Oscillator watchdog
+~~~~~~~~~~~~~~~~~~~
+
+The watchdog counts main cycles since the last tick. Past ``WDOG.THRESH`` cycles
+it declares the oscillator stopped. That raises the timebase fault: a local wake
+cause in the cyclic and watchful states, which forbids their entry, freezes the
+estimator, invalidates the prediction, counts and interrupts. The fault clears
+after ``WDOG.RUN`` good ticks in a row.
+
+Grant scheduler
+---------------
+
+Grant records arrive in start order on a valid/ready port and queue
+``GRANT_DEPTH`` deep. Ready is low only when the queue is full or in reset. A
+record's lead is its start minus the local time of the cycle it is accepted.
+
+The scheduler works on the head record. Its turn-on time is start minus
+``GUARD`` minus ``WARMUP``. From the turn-on time until the burst ends (start
+plus size) the scheduler raises transmitter demand. The warm-up register must be
+programmed to cover the worst-case remaining power-down plus the power-up of
+the transmit path, the acknowledgment synchronizer, and the block's fixed
+latency of 4 cycles from acceptance to ``o_pwr_req``. A record accepted after
+its turn-on time with a lead of at least the warm-up raises demand at once.
+
+Each record gets exactly one outcome. It is served when the transmitter is
+acknowledged at its start. Otherwise it is reported missed by its start at the
+latest, with its tag and one reason:
+
+==========  ==============================================================
+Reason      When
+==========  ==============================================================
+order       its start is before the end of the record accepted before it
+past        its start is not after its acceptance
+lead        its lead is below the warm-up and the transmitter is not
+            acknowledged at acceptance
+state       transmission is not allowed at its start
+late        the transmitter is not acknowledged at its start
+sync        receiver sync is low at its start
+==========  ==============================================================
+
+Every grant whose lead is at least the warm-up has the transmitter acknowledged
+by its start, and by start minus guard when the lead allows. After a burst ends,
+demand drops when the next record's turn-on time is more than ``GAP`` cycles
+away, or when none is queued.
+
+Burst-in-progress is high while a record that is not reported missed lies
+between its turn-on time and its end. The engine holds every low-power entry
+until it clears. The engine also holds entry to asleep and watch-off while any
+record is queued.
+
+Errors
+------
+
+======================================  ============================================
+Error                                   Behaviour
+======================================  ============================================
+power acknowledgment timeout            fault bit, count, interrupt, level kept
+dropped acknowledgment                  fault bit, count, interrupt, level kept
+request not acknowledged                retries, then failure (count, interrupt)
+mismatched acknowledgment               ignored and counted
+estimator outlier                       rejected and counted, a run re-initializes
+oscillator stopped                      timebase fault as above
+grant not reachable                     miss report with reason, count, interrupt
+unmapped register address               PSLVERR, no effect
+======================================  ============================================
+
+Resets
+------
+
+Each clock domain has its own synchronous active-low reset. APB shares the main
+reset. Every ready output is low in reset, so no port accepts a transfer while
+the logic behind it is in reset. Each domain exports a registered out-of-reset
+flag that the other synchronizes, and every crossing endpoint stays idle while
+its peer is in reset.
+
+============  ===================================================================
+Reset         Effect
+============  ===================================================================
+main alone    Every power request goes low. On exit the sequencer takes down the
+              domains whose acknowledgment is still high, then raises all in
+              order, and the engine starts in active-held. The main side keeps
+              its out-of-reset flag low, and every crossing idle, until the core
+              has confirmed that it saw the flag low and disarmed. The estimator
+              restarts from 18,984.375 unless software loads a stored ratio.
+sleep alone   Tick count, accumulator and target are lost. The main side sees
+              the flag drop and treats it as a timebase fault, marks the
+              prediction invalid, clears the armed flag and the estimator lock,
+              and re-anchors when the core returns.
+============  ===================================================================
+
+No transfer completes twice or half across a reset of either side.

@@ -1,0 +1,40 @@
+// One-read one-write RAM wrapper, built from flops below 4,096 bits
+module rbl_psm_ram_1r1w #(
+    parameter int DEPTH  = 16,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
+);
+
+  // Storage holds data only, so it carries no reset; readers qualify every
+  // entry with their own valid state.
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_en) begin
+      mem_r[i_wr_addr] <= i_wr_data;
+    end
+  end
+
+  // Asynchronous read, one flop array deep
+  assign o_rd_data = mem_r[i_rd_addr];
+
+  initial begin
+    assert (DEPTH * WIDTH <= 4096)
+    else $error("array over 4,096 bits needs a memory macro");
+  end
+
+  always_comb begin
+    if (i_wr_en) begin
+      assert (32'(i_wr_addr) < DEPTH)
+      else $error("write address out of range");
+    end
+  end
+
+endmodule
