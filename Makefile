@@ -1,0 +1,46 @@
+# Rubellite-PSM build and check targets
+SHELL := /bin/bash
+BUILDS := min default max
+OUT := build
+JOBS ?= $(shell nproc)
+SIM ?= verilator
+
+include tools/tools.mk
+
+TB_C_SOURCES = $(wildcard dv/model/*.c)
+LINT_WAIVERS = rtl/lint/waivers.vlt
+
+# Open simulator for coverage and as the second simulator
+VERILATOR_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ps/1fs -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(abspath $(TB_C_SOURCES)) \
+	-CFLAGS -O1 --top-module {bench} {params} -Mdir {work}/obj -o sim -j 2 $(VERILATOR_EXTRA)
+VERILATOR_RUN = {work}/obj/sim +TEST={test} +SEED={seed} +verilator+seed+{seed} \
+	+verilator+rand+reset+2
+
+ifeq ($(SIM),verilator)
+  SIM_COMPILE = $(VERILATOR_COMPILE)
+  SIM_RUN = $(VERILATOR_RUN)
+else
+  SIM_COMPILE = $(POPPY_COMPILE)
+  SIM_RUN = $(POPPY_RUN)
+endif
+
+.PHONY: all lint elab test
+
+all: lint elab test
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint $$build"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F rtl/rbl_psm_$$build.f --top-module rbl_psm; \
+	  slang -q -Weverything -F rtl/rbl_psm_$$build.f --top rbl_psm; \
+	done
+
+elab:
+	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));)
+
+test:
+	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
+	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
+	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
+	  --only '$(ONLY)'

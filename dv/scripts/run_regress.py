@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Run the regression list: build each bench and build once, run every line, summarize."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+BENCHES = [
+    ("unit_estimator_", "rbl_psm_estimator_tb"),
+    ("unit_timebase_core_", "rbl_psm_timebase_core_tb"),
+]
+TOP_BENCH = "rbl_psm_tb"
+BUILD_PARAMS = {
+    "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
+    "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1},
+    "max": {"GRANT_DEPTH": 32, "NUM_CLASSES": 16, "NUM_DOMAINS": 8, "FRAC_WIDTH": 32, "BUILD": 2},
+}
+
+
+def bench_of(test):
+    for prefix, bench in BENCHES:
+        if test.startswith(prefix):
+            return bench
+    return TOP_BENCH
+
+
+def read_list(path, only):
+    runs = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            build, test, seed = line.split()
+            if only and not re.search(only, f"{build} {test}"):
+                continue
+            runs.append((build, test, int(seed)))
+    return runs
+
+
+def fill(template, **values):
+    return template.format(**values)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--known", default="")
+    args = parser.parse_args()
+
+    compile_cmd = os.environ["SIM_COMPILE"]
+    run_cmd = os.environ["SIM_RUN"]
+    runs = read_list(args.list, args.only)
+    if not runs:
+        print("no runs selected")
+        return 1
+
+    os.makedirs(args.out, exist_ok=True)
+    targets = sorted({(bench_of(test), build) for build, test, _ in runs})
+
+    def params_of(bench, build):
+        wanted = BUILD_PARAMS[build].items()
+        if bench != TOP_BENCH:
+            wanted = [(k, v) for k, v in wanted if k == "FRAC_WIDTH"]
+        return " ".join(f"-G{k}={v}" for k, v in wanted)
+
+    def build_one(target):
+        bench, build = target
+        work = os.path.join(args.out, f"{bench}_{build}")
+        os.makedirs(work, exist_ok=True)
+        params = params_of(bench, build)
+        cmd = fill(compile_cmd, bench=bench, work=work, params=params)
+        with open(os.path.join(work, "build.log"), "w") as log:
+            result = subprocess.run(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT)
+        return target, result.returncode
+
+    failed_builds = set()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for target, code in pool.map(build_one, targets):
+            if code != 0:
+                failed_builds.add(target)
+                print(f"BUILD FAIL {target[0]} {target[1]} (see {args.out}/{target[0]}_{target[1]}/build.log)")
+
+    def run_one(entry):
+        build, test, seed = entry
+        bench = bench_of(test)
+        work = os.path.join(args.out, f"{bench}_{build}")
+        name = f"{build}.{test}.{seed}"
+        if (bench, build) in failed_builds:
+            return name, False, "build failed", 0.0, []
+        cmd = fill(run_cmd, bench=bench, work=work, test=test, seed=seed,
+                   params=params_of(bench, build))
+        start = time.time()
+        log_path = os.path.join(args.out, f"{name}.log")
+        try:
+            with open(log_path, "w") as log:
+                result = subprocess.run(
+                    cmd, shell=True, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout
+                )
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            return name, False, "wall-clock time-out", time.time() - start, []
+        elapsed = time.time() - start
+        text = open(log_path, errors="replace").read()
+        passed = re.search(rf"^RESULT PASS {re.escape(test)}\b", text, re.M) is not None
+        failed = re.search(r"^RESULT FAIL|%Error|Assertion failed|\$fatal|FATAL", text, re.M)
+        metrics = re.findall(r"^METRIC .*$", text, re.M)
+        if code != 0 or failed or not passed:
+            reason = (failed.group(0) if failed else f"exit {code}, no PASS line")
+            return name, False, reason, elapsed, metrics
+        return name, True, "", elapsed, metrics
+
+    known = {}
+    if args.known and os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, why = line.partition(" ")
+                    known[key] = why.strip()
+
+    results = []
+    known_failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, ok, reason, elapsed, metrics in pool.map(run_one, runs):
+            key = name.rsplit(".", 1)[0]
+            status = "PASS" if ok else "FAIL"
+            if key in known:
+                status = "KNOWN-FAIL" if not ok else "PASS (listed as a known issue)"
+                if not ok:
+                    known_failures += 1
+            print(f"{status} {name} {elapsed:.1f}s {reason}".rstrip(), flush=True)
+            for metric in metrics:
+                print(f"  {metric}")
+            if key in known and not ok:
+                print(f"  known issue: {known[key]}")
+                continue
+            results.append(ok)
+
+    passed = sum(results)
+    failed = len(results) - passed
+    if known_failures:
+        print(f"{known_failures} runs failed that stand in the known-issues list")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+// Default build
+-F rbl_psm.f

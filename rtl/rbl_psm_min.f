@@ -1,0 +1,7 @@
+// Minimum build: every parameter at its low end
+-F rbl_psm.f
+-GGRANT_DEPTH=8
+-GNUM_CLASSES=4
+-GNUM_DOMAINS=4
+-GFRAC_WIDTH=24
+-GDOMAIN_KIND=24'h9248c8
