@@ -1,0 +1,19 @@
+# Commands of the team's simulator, synthesis, layout and equivalence tools.
+# The Makefile includes this file; nothing outside tools/ names these tools.
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+# Simulation: one compile per bench and build, kept in a cache, then one run per test
+POPPY_COMPILE = $(POPPY) elab -F rtl/rbl_psm.f -F dv/tb/{bench}.f --top {bench} {params} \
+	--timescale 1ps/1fs > /dev/null
+POPPY_RUN = $(POPPY) sim -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(TB_C_SOURCES) --top {bench} \
+	{params} --timescale 1ps/1fs --seed {seed} --cache {work}/cache \
+	+TEST={test} +SEED={seed}
+
+# Design check: no latch, no combinational loop, no undriven or multiply driven net
+define ELAB_BUILD
+	$(GATESYN) lint --top rbl_psm --rules chip --no-latches -F rtl/rbl_psm_$(1).f
+endef
