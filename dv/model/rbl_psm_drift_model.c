@@ -1,9 +1,13 @@
 /* Double-precision drift and phase predictor for the timekeeping testbenches */
+#ifndef _POSIX_C_SOURCE
+#define _POSIX_C_SOURCE 200809L
+#endif
 #include "rbl_psm_drift_model.h"
 
 #include <math.h>
 #include <stdint.h>
 #include <stdio.h>
+#include <time.h>
 
 #define PS_PER_S 1.0e12
 #define MAX_SEGMENTS 4096
@@ -90,19 +94,18 @@ double rbl_drift_osc_ppm(double time_ps) {
 }
 
 /* Time of the rising edge at phase tick, or -1 when the oscillator never
- * reaches it in the segments given so far */
+ * reaches it in the segments given so far. Segments change only at edges, and
+ * each one carries the exact phase of its first edge, so a tick on a boundary
+ * takes the start of the first segment holding that phase (the stop, not the
+ * restart, when the oscillator stopped on it). */
 double rbl_drift_tick_time(long long tick) {
   double target = (double)tick;
   int index;
   for (index = 0; index < osc_count; index++) {
     const osc_segment_t *segment = &osc_segments[index];
-    double end_phase;
-    if (!segment->running) continue;
-    if (target < segment->phase) continue;
-    if (index + 1 < osc_count) {
-      end_phase = segment_phase(segment, osc_segments[index + 1].start_ps);
-      if (target >= end_phase) continue;
-    }
+    if (segment->phase == target) return segment->start_ps;
+    if (!segment->running || target < segment->phase) continue;
+    if (index + 1 < osc_count && target >= osc_segments[index + 1].phase) continue;
     return segment_time_of_phase(segment, target);
   }
   return -1.0;
@@ -242,6 +245,12 @@ double rbl_drift_wake_bound(double ticks, double ratio_err_ppm, double wander_pp
   return ratio_part + wander_part + 3.0 + 8.0;
 }
 
+double rbl_drift_wall_seconds(void) {
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (double)now.tv_sec + 1.0e-9 * (double)now.tv_nsec;
+}
+
 /* Self-check */
 
 static int check(int condition, const char *what, double seen, double expected) {
@@ -295,6 +304,8 @@ int rbl_drift_self_check(void) {
                     rbl_drift_tick_time(101), time_ps + 1.0e9);
   failures += check(rbl_drift_osc_phase(time_ps + 5.0e8) == 100.0, "phase while stopped",
                     rbl_drift_osc_phase(time_ps + 5.0e8), 100.0);
+  failures += check(rbl_drift_tick_time(100) == time_ps, "tick on which the oscillator stopped",
+                    rbl_drift_tick_time(100), time_ps);
   rbl_drift_reset();
   rbl_drift_osc_segment(0.0, 0.5, 0.0, 0.0, 1);
   rbl_drift_osc_segment(1.0e9, rbl_drift_osc_phase(1.0e9), 0.0, 0.0, 0);

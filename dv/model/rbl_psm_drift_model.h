@@ -55,6 +55,9 @@ double rbl_drift_phase_error(long long sfc_pred, double phase_pred, double time_
 double rbl_drift_sleep_error(long long tick0, long long ticks, double ratio);
 double rbl_drift_wake_bound(double ticks, double ratio_err_ppm, double wander_ppm_per_s);
 
+/* Wall-clock seconds since an arbitrary origin, for run times */
+double rbl_drift_wall_seconds(void);
+
 /* Internal consistency, returns the number of failed checks */
 int rbl_drift_self_check(void);
 
