@@ -273,10 +273,17 @@ module rbl_psm_timebase_main
 
   // Arm calculator
   logic [STEP_W-1:0] step_r;
-  logic signed [ACC_W-1:0] acc_r;
-  logic signed [ACC_W-1:0] operand;
+  logic [ACC_W-1:0] acc_r;
+  logic [ACC_W-1:0] acc_base;
+  logic [ACC_W-1:0] acc_nxt;
+  logic [ACC_W-1:0] operand;
+  logic invert;
+  logic carry;
   logic [PROD_W-1:0] prod_r;
-  logic [PROD_W-1:0] prod_add;
+  logic [PROD_W-1:0] prod_base;
+  logic [PROD_W-1:0] prod_nxt;
+  logic [PROD_W-1:0] mcand_r;
+  logic [FRAMES_W-1:0] mplier_r;
   logic [TIME_W-1:0] offset_r;
   logic [TICK_W-1:0] ref_tick_r;
   logic [TIME_W-1:0] ref_time_r;
@@ -292,7 +299,6 @@ module rbl_psm_timebase_main
   logic take;
   logic done;
   logic wake_rise;
-  logic [2:0] lock_index;
   logic [CYC_W-1:0] lock_time;
 
   assign anchor_want = rst_fault_r && stamp_locked_r && i_rx_sync;
@@ -302,12 +308,10 @@ module rbl_psm_timebase_main
   assign wake_rise = i_core_wake && !wake_seen_r;
 
   // Receive-path lock time of the domain this step covers
-  assign lock_index = 3'(step_r - STEP_LOCK);
-
   always_comb begin
     lock_time = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (lock_index == 3'(unsigned'(d)) && kind_is_rx_path(DOMAIN_KIND[d])) begin
+      if (step_r == STEP_LOCK + STEP_W'(unsigned'(d)) && kind_is_rx_path(DOMAIN_KIND[d])) begin
         lock_time = i_cfg.lock_time[d];
       end
     end
@@ -315,35 +319,53 @@ module rbl_psm_timebase_main
 
   // Early-wake point in cycles after the reference tick edge:
   // frames * 77,760 + (arm time - tick edge) - one tick - lock times - guard.
-  // The constant multiply is four shifted adds (77,760 = 2^16 + 2^13 + 2^12 - 2^6),
-  // and adding the inverse of a value subtracts it and one more cycle.
+  // The constant multiply is four shifted adds (77,760 = 2^16 + 2^13 + 2^12 - 2^6).
+  // A step subtracts by adding the inverse with a carry in. Without the carry
+  // it takes off one cycle more, which rounds the tick and the guard up.
   always_comb begin
     operand = '0;
+    invert  = 1'b0;
+    carry   = 1'b0;
     case (step_r)
-      STEP_BASE: operand = $signed(ACC_W'({job_frames_r, 16'd0}));
-      STEP_F13: operand = $signed(ACC_W'({job_frames_r, 13'd0}));
-      STEP_F12: operand = $signed(ACC_W'({job_frames_r, 12'd0}));
-      STEP_F6: operand = -$signed(ACC_W'({job_frames_r, 6'd0}));
-      STEP_OFFSET: operand = ACC_W'($signed(offset_r));
-      STEP_SYNC: operand = ACC_W'(SYNC_WHOLE);
-      STEP_TICK: operand = ~$signed(ACC_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]));
-      STEP_GUARD: operand = ~$signed(ACC_W'(prod_r[PROD_W-1:8]));
+      STEP_BASE: operand = ACC_W'({job_frames_r, 16'd0});
+      STEP_F13: operand = ACC_W'({job_frames_r, 13'd0});
+      STEP_F12: operand = ACC_W'({job_frames_r, 12'd0});
+      STEP_F6: begin
+        operand = ACC_W'({job_frames_r, 6'd0});
+        invert  = 1'b1;
+        carry   = 1'b1;
+      end
+      STEP_OFFSET: operand = unsigned'(ACC_W'($signed(offset_r)));
+      STEP_SYNC: operand = ACC_W'(unsigned'(SYNC_WHOLE));
+      STEP_TICK: begin
+        operand = ACC_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]);
+        invert  = 1'b1;
+      end
+      STEP_GUARD: begin
+        operand = ACC_W'(prod_r[PROD_W-1:8]);
+        invert  = 1'b1;
+      end
       default: begin
-        if (step_r >= STEP_LOCK && step_r < STEP_LOCK + 5'(unsigned'(MAX_DOMAINS))) begin
-          operand = -$signed(ACC_W'(lock_time));
-        end
+        operand = ACC_W'(lock_time);
+        invert  = 1'b1;
+        carry   = 1'b1;
       end
     endcase
   end
 
+  assign acc_base  = (step_r == STEP_BASE) ? '0 : acc_r;
+  assign acc_nxt   = acc_base + (invert ? ~operand : operand) + ACC_W'(carry);
+
   // Drift guard product, frames * guard in 8.8, one bit of frames per step
-  assign prod_add = (step_r < 5'(unsigned'(FRAMES_W)) && job_frames_r[step_r[3:0]])
-      ? PROD_W'(i_cfg.drift_guard) << step_r[3:0] : '0;
+  assign prod_base = (step_r == STEP_BASE) ? '0 : prod_r;
+  assign prod_nxt  = prod_base + (mplier_r[0] ? mcand_r : '0);
 
   always_ff @(posedge i_clk) begin
     if (start) begin
       job_frames_r <= pend_r ? pend_frames_r : '0;
       job_time_r <= pend_r ? pend_time_r : time_r;
+      mplier_r <= pend_r ? pend_frames_r : '0;
+      mcand_r <= PROD_W'(i_cfg.drift_guard);
       ref_tick_r <= stamp_tick_r;
       ref_time_r <= stamp_time_r;
       anc_valid_r <= stamp_locked_r && i_rx_sync;
@@ -353,8 +375,10 @@ module rbl_psm_timebase_main
     end
 
     if (arm_state_r == ARM_CALC) begin
-      acc_r  <= (step_r == STEP_BASE) ? operand : acc_r + operand;
-      prod_r <= ((step_r == STEP_BASE) ? '0 : prod_r) + prod_add;
+      acc_r <= acc_nxt;
+      prod_r <= prod_nxt;
+      mcand_r <= mcand_r << 1;
+      mplier_r <= mplier_r >> 1;
 
       // Offset of the arm from the reference tick edge
       if (step_r == STEP_BASE) begin
@@ -602,21 +626,30 @@ module rbl_psm_timebase_main
   assign load_count = sync_load ? '0 : load_count_r;
   assign load_sfc = sync_load ? i_sfc : load_sfc_r;
 
-  assign ft_raw = $signed({1'b0, load_count}) - $signed({1'b0, ft_next});
+  // Load value minus the free-running next count, with the increment folded
+  // into the subtraction
+  assign ft_raw = ft_last_r ? $signed(
+      {1'b0, load_count}
+  ) : $signed(
+      {1'b0, load_count}
+  ) + $signed(
+      ~{1'b0, ft_count_r}
+  );
   assign ft_fwd = ft_raw < -FRAME_HALF;
   assign ft_bwd = ft_raw > FRAME_HALF;
   assign ft_nat = ft_last_r;
   assign strobe = !skip_r && (ft_nat || (ft_load && ft_fwd));
   assign record = sync_load && rx_off_seen_r && !i_rx_off;
 
-  // Actual minus nearest predicted frame start
-  logic signed [DIFF_W-1:0] ft_next_signed;
+  // Actual minus nearest predicted frame start, one cycle after the frame sync
+  logic record_r;
+  logic [PHASE_W-1:0] record_count_r;
+  logic signed [DIFF_W-1:0] record_signed;
   logic signed [DIFF_W-1:0] phase_err_short;
-  logic [ERR_W-1:0] phase_err_val;
 
-  assign ft_next_signed = $signed({1'b0, ft_next});
-  assign phase_err_short = (ft_next <= FRAME_HALF_U) ? ft_next_signed : ft_next_signed - FRAME_LEN_S;
-  assign phase_err_val = unsigned'(ERR_W'(phase_err_short));
+  assign record_signed = $signed({1'b0, record_count_r});
+  assign phase_err_short = (record_count_r <= FRAME_HALF_U) ? record_signed
+      : record_signed - FRAME_LEN_S;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -629,6 +662,7 @@ module rbl_psm_timebase_main
       frame_tick_r <= 1'b0;
       pred_start_r <= 1'b0;
       rx_off_seen_r <= 1'b0;
+      record_r <= 1'b0;
       phase_err_valid_r <= 1'b0;
       phase_err_r <= '0;
     end else begin
@@ -652,15 +686,22 @@ module rbl_psm_timebase_main
       end
 
       // Phase error at the first frame sync after a receiver-off interval
-      phase_err_valid_r <= record && track_r && !fault;
-      if (record && track_r && !fault) begin
-        phase_err_r <= phase_err_val;
+      record_r <= record && track_r && !fault;
+      phase_err_valid_r <= record_r;
+      if (record_r) begin
+        phase_err_r <= unsigned'(ERR_W'(phase_err_short));
       end
       if (i_rx_off) begin
         rx_off_seen_r <= 1'b1;
       end else if (sync_load) begin
         rx_off_seen_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record) begin
+      record_count_r <= ft_next;
     end
   end
 
