@@ -53,6 +53,8 @@ module rbl_psm_engine
     output logic        [2:0] o_ev_entry
 );
 
+  localparam logic [FRAMES_W-1:0] ONE_FRAME = 1;
+
   localparam int EV_WAKE_W = 5;
   localparam int EV_FORCED = 0;
   localparam int EV_REMOTE = 1;
@@ -85,7 +87,7 @@ module rbl_psm_engine
   // Timer expiry
   // A timer expires in the cycle of its N-th frame strobe, or at once for N = 0.
   function automatic logic timer_done(logic [FRAMES_W-1:0] count, logic tick);
-    return (count == '0) || ((count == FRAMES_W'(1)) && tick);
+    return (count == '0) || ((count == ONE_FRAME) && tick);
   endfunction
 
   logic state_timer_done;
@@ -163,10 +165,11 @@ module rbl_psm_engine
   always_comb begin
     fail_here = 1'b0;
     if (i_req_fail) begin
-      unique case (i_fail_type)
+      case (i_fail_type)
         REQ_DOZE:  fail_here = (state_r == ST_DOZE_AWARE);
         REQ_SLEEP: fail_here = (state_r == ST_SLEEP_AWARE);
         REQ_WATCH: fail_here = (state_r == ST_WATCH_AWARE);
+        REQ_AWAKE: fail_here = 1'b0;
         default:   fail_here = 1'b0;
       endcase
     end
@@ -177,7 +180,7 @@ module rbl_psm_engine
   logic entry_ok;
 
   always_comb begin
-    unique case (i_cfg.mode)
+    case (i_cfg.mode)
       MODE_DOZE: mode_allowed = i_allow_mask[MODE_DOZE];
       MODE_CYCLIC: mode_allowed = i_allow_mask[MODE_CYCLIC];
       MODE_WATCH: mode_allowed = i_allow_mask[MODE_WATCH];
@@ -212,11 +215,12 @@ module rbl_psm_engine
   logic arm_issue;
 
   always_comb begin
-    unique case (state_r)
-      ST_SLEEP_AWARE, ST_WATCH_AWARE: arm_context = aware_ready && grants_clear;
-      ST_WATCH_ON: arm_context = state_timer_done && grants_clear && !lowpower_timer_done;
-      default: arm_context = 1'b0;
-    endcase
+    arm_context = 1'b0;
+    if ((state_r == ST_SLEEP_AWARE) || (state_r == ST_WATCH_AWARE)) begin
+      arm_context = aware_ready && grants_clear;
+    end else if (state_r == ST_WATCH_ON) begin
+      arm_context = state_timer_done && grants_clear && !lowpower_timer_done;
+    end
     arm_context = arm_context && !wake && !fail_here;
   end
 
@@ -247,7 +251,7 @@ module rbl_psm_engine
       state_nxt = ST_ACTIVE_HELD;
       cause_nxt = CAUSE_REQ_FAIL;
     end else begin
-      unique case (state_r)
+      case (state_r)
         ST_ACTIVE_HELD: begin
           if (i_forced) begin
             restart_hold = 1'b1;
@@ -261,20 +265,16 @@ module rbl_psm_engine
             state_nxt = ST_ACTIVE_HELD;
           end else if (entry_ok) begin
             send_valid_nxt = 1'b1;
-            unique case (i_cfg.mode)
-              MODE_CYCLIC: begin
-                state_nxt = ST_SLEEP_AWARE;
-                send_type_nxt = REQ_SLEEP;
-              end
-              MODE_WATCH: begin
-                state_nxt = ST_WATCH_AWARE;
-                send_type_nxt = REQ_WATCH;
-              end
-              default: begin
-                state_nxt = ST_DOZE_AWARE;
-                send_type_nxt = REQ_DOZE;
-              end
-            endcase
+            if (i_cfg.mode == MODE_CYCLIC) begin
+              state_nxt = ST_SLEEP_AWARE;
+              send_type_nxt = REQ_SLEEP;
+            end else if (i_cfg.mode == MODE_WATCH) begin
+              state_nxt = ST_WATCH_AWARE;
+              send_type_nxt = REQ_WATCH;
+            end else begin
+              state_nxt = ST_DOZE_AWARE;
+              send_type_nxt = REQ_DOZE;
+            end
           end
         end
 
@@ -344,14 +344,15 @@ module rbl_psm_engine
   always_comb begin
     state_timer_nxt = state_timer_r;
     if (restart_hold || (state_nxt != state_r)) begin
-      unique case (state_nxt)
+      case (state_nxt)
         ST_ACTIVE_HELD: state_timer_nxt = i_cfg.t_hold;
         ST_DOZE_AWARE, ST_SLEEP_AWARE, ST_WATCH_AWARE: state_timer_nxt = i_cfg.t_aware;
         ST_LISTEN, ST_WATCH_ON: state_timer_nxt = i_cfg.t_listen;
+        ST_ACTIVE_FREE, ST_DOZE, ST_ASLEEP, ST_WATCH_OFF: state_timer_nxt = '0;
         default: state_timer_nxt = '0;
       endcase
     end else if (i_frame_tick && (state_timer_r != '0)) begin
-      state_timer_nxt = state_timer_r - FRAMES_W'(1);
+      state_timer_nxt = state_timer_r - ONE_FRAME;
     end
   end
 
@@ -360,7 +361,7 @@ module rbl_psm_engine
     if (start_lowpower) begin
       lowpower_timer_nxt = i_cfg.t_lowpower;
     end else if (i_frame_tick && (lowpower_timer_r != '0)) begin
-      lowpower_timer_nxt = lowpower_timer_r - FRAMES_W'(1);
+      lowpower_timer_nxt = lowpower_timer_r - ONE_FRAME;
     end
   end
 
@@ -399,9 +400,11 @@ module rbl_psm_engine
 
   // Outputs decoded from the state register
   always_comb begin
-    unique case (state_r)
+    case (state_r)
       ST_ASLEEP, ST_WATCH_OFF: o_target = TGT_OFF;
       ST_DOZE, ST_LISTEN, ST_WATCH_ON: o_target = TGT_RX;
+      ST_ACTIVE_HELD, ST_ACTIVE_FREE, ST_DOZE_AWARE, ST_SLEEP_AWARE, ST_WATCH_AWARE:
+      o_target = TGT_FULL;
       default: o_target = TGT_FULL;
     endcase
   end
