@@ -11,6 +11,8 @@ rbl_psm_negotiation.sv
 rbl_psm_timebase_core.sv
 rbl_psm_timebase_main.sv
 rbl_psm_timebase.sv
+rbl_psm_serial_mult.sv
+rbl_psm_serial_div.sv
 rbl_psm_estimator.sv
 rbl_psm_grant_sched.sv
 rbl_psm_regs.sv
