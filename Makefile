@@ -33,7 +33,7 @@ lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint $$build"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -F rtl/rbl_psm_$$build.f --top-module rbl_psm; \
-	  slang -q -Weverything -F rtl/rbl_psm_$$build.f --top rbl_psm; \
+	  slang -q -Wextra -Werror -F rtl/rbl_psm_$$build.f --top rbl_psm; \
 	done
 
 elab:

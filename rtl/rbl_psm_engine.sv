@@ -132,7 +132,11 @@ module rbl_psm_engine
   wake_cause_e wake_cause;
   logic [EV_WAKE_W-1:0] wake_event;
 
-  assign cause_remote = !i_allow_mask[state_mode];
+  // Pad the mask to four entries, so the unused mode code reads as not allowed
+  logic [3:0] allow_padded;
+
+  assign allow_padded = {1'b0, i_allow_mask};
+  assign cause_remote = !allow_padded[state_mode];
   assign cause_software = i_sw_wake || !i_cfg.ps_enable;
   assign cause_timebase = i_tb_fault && (in_cyclic || in_watch);
   assign wake = in_saving
@@ -496,7 +500,7 @@ module rbl_psm_engine
   cause_leaves_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r != ST_ACTIVE_HELD) && (state_r != ST_ACTIVE_FREE)
-      && (i_traffic || !i_allow_mask[state_mode] || !i_cfg.ps_enable)
+      && (i_traffic || !allow_padded[state_mode] || !i_cfg.ps_enable)
       |=> state_r == ST_ACTIVE_HELD);
 
   timebase_fault_leaves_a :

@@ -22,8 +22,13 @@ module rbl_psm_ram_1r1w #(
     end
   end
 
-  // Asynchronous read, one flop array deep
-  assign o_rd_data = mem_r[i_rd_addr];
+  // Asynchronous read, one flop array deep. Addresses past a depth that is no
+  // power of two read zero, so no read is left undefined.
+  if (DEPTH == (1 << ADDR_W)) begin : g_full_read
+    assign o_rd_data = mem_r[i_rd_addr];
+  end else begin : g_bounded_read
+    assign o_rd_data = (32'(i_rd_addr) < DEPTH) ? mem_r[i_rd_addr] : '0;
+  end
 
   initial begin
     assert (DEPTH * WIDTH <= 4096)
