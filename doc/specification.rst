@@ -132,7 +132,8 @@ The low-power states behave as follows.
 * cyclic sleep: asleep lasts until the timed wake, and the engine moves to
   listen. The receiver-off interval is ``T_LOWPOWER`` frames long. Listen keeps
   the receive path on for ``T_LISTEN`` frames from the timed wake, and then the
-  engine returns to sleep-aware, where the aware timer runs again.
+  engine returns to sleep-aware, where the aware timer runs again. No new
+  request is sent.
 * watchful sleep: watch-off lasts until the timed wake, and the engine moves to
   watch-on. The receiver-off interval is ``T_SLEEP`` frames long. In watch-on the
   listen timer runs for ``T_LISTEN`` frames. When it has expired, and no burst
@@ -176,6 +177,34 @@ request failure and hands no awake request to negotiation.
 
 When the OLT revokes sleep-allow in the same cycle as the aware timer expires,
 the revoke wins: the engine goes to active-held, not to the low-power state.
+
+Engine details
+~~~~~~~~~~~~~~
+
+A few rules fix the engine's behaviour cycle by cycle.
+
+* A timer expires in the cycle of its N-th frame strobe after the cycle it was
+  started in. A strobe in the starting cycle does not count.
+* The hold timer is loaded from ``T_HOLD`` during reset, so it runs from the
+  first cycle after reset.
+* The request to negotiation is a one-cycle pulse in the first cycle of the new
+  aware or active-held state. No request is sent on the moves from doze to
+  doze-aware, listen to sleep-aware, or watch-on to watch-aware.
+* An arm is issued only while no arm transfer is in progress. If the arming
+  conditions lapse before entry (a burst, a queued grant, a cause), the arm is
+  given up, and a fresh one is made when they hold again, so every
+  receiver-off interval starts at its own arm. An arm that fired or was lost
+  before entry is replaced in the same way.
+* In watch-on the engine returns to watch-aware as soon as the low-power timer
+  has expired, without waiting for the listen window.
+* A software wake pulse in active-free blocks entry in that cycle.
+* ``CTRL.MODE`` is read only in active-free. The remote cause and the
+  timebase cause look at the mode of the current state.
+* A request failure and a wake cause in the same cycle: the cause wins.
+* The wake and entry events (counters and interrupts) pulse in the first
+  cycle of the new state. Low-power entries are counted on doze-aware to doze,
+  sleep-aware to asleep and watch-aware to watch-off. Watch-on to watch-off is
+  not counted.
 
 Wake latency
 ~~~~~~~~~~~~
