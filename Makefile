@@ -25,7 +25,7 @@ else
   SIM_RUN = $(POPPY_RUN)
 endif
 
-.PHONY: all lint elab test
+.PHONY: all lint elab test synth
 
 all: lint elab test
 
@@ -44,3 +44,7 @@ test:
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
 	  --only '$(ONLY)'
+
+synth:
+	mkdir -p $(OUT)/synth
+	$(SYNTH_CMD) 2>&1 | tee $(OUT)/synth/synth.log
