@@ -17,3 +17,9 @@ POPPY_RUN = $(POPPY) sim -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(TB_C_SOURCES) --t
 define ELAB_BUILD
 	$(GATESYN) lint --top rbl_psm --rules chip --no-latches -F rtl/rbl_psm_$(1).f
 endef
+
+# Synthesis of the default build for ASAP7 at the slow corner
+ASAP7_SLOW_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7,$(shell \
+	$(MAKE) -s -f $(FLOW_HOME)/platforms/asap7/config.mk -f tools/print.mk \
+	print-WC_NLDM_LIB_FILES 2>/dev/null))
+SYNTH_CMD = $(GATESYN) tools/synth.tcl $(OUT)/synth $(ASAP7_SLOW_LIBS)
