@@ -74,11 +74,12 @@ module rbl_psm_timebase_main
 );
 
   localparam int RATIO_W = RATIO_INT_W + FRAC_WIDTH;
-  localparam int ACC_W = WAKE_W + 3;
+  localparam int ACC_W = WAKE_W + 1;
   localparam int PROD_W = 2 * FRAMES_W;
   localparam int STEP_W = 5;
   localparam logic [2:0] LINK_TICKS = 3'd4;
   localparam int DIFF_W = PHASE_W + 1;
+  localparam int SFC_LOW_W = 32;
 
   localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
   localparam logic [PHASE_W-1:0] FRAME_LEN = PHASE_W'(FRAME_CYCLES);
@@ -90,8 +91,8 @@ module rbl_psm_timebase_main
   // average. Anchors take the half cycle as fraction; snapshots round it up.
   localparam int SYNC_WHOLE = 3;
 
-  // Cycles from the snapshot match to the cycle the frame timer counts from
-  // the loaded value, plus the synchronizer delay
+  // Cycles from the snapshot's stamp subtraction to the cycle the frame timer
+  // counts from the loaded value, plus the synchronizer delay
   localparam int SNAP_LEAD = 4 + SYNC_WHOLE;
 
   // Arm calculator steps
@@ -104,7 +105,7 @@ module rbl_psm_timebase_main
   localparam logic [STEP_W-1:0] STEP_TICK = 5'd6;
   localparam logic [STEP_W-1:0] STEP_LOCK = 5'd7;
   localparam logic [STEP_W-1:0] STEP_GUARD = 5'd16;
-  localparam logic [STEP_W-1:0] STEP_DONE = 5'd17;
+  localparam logic [STEP_W-1:0] STEP_DONE = 5'd18;
 
   typedef enum logic [1:0] {
     ARM_IDLE,
@@ -277,10 +278,12 @@ module rbl_psm_timebase_main
   logic [ACC_W-1:0] acc_base;
   logic [ACC_W-1:0] acc_nxt;
   logic [ACC_W-1:0] operand;
+  logic [ACC_W-1:0] op_r;
+  logic op_carry_r;
+  logic op_first_r;
   logic invert;
   logic carry;
   logic [PROD_W-1:0] prod_r;
-  logic [PROD_W-1:0] prod_base;
   logic [PROD_W-1:0] prod_nxt;
   logic [PROD_W-1:0] mcand_r;
   logic [FRAMES_W-1:0] mplier_r;
@@ -291,6 +294,7 @@ module rbl_psm_timebase_main
   logic [PHASE_W-1:0] anc_count_r;
   logic signed [DIFF_W-1:0] anc_diff_r;
   logic [SFC_W-1:0] anc_sfc_r;
+  logic anc_borrow_r;
   logic [RATIO_W-1:0] ratio_r;
   logic [WAKE_W-1:0] wake_r;
 
@@ -353,12 +357,12 @@ module rbl_psm_timebase_main
     endcase
   end
 
-  assign acc_base  = (step_r == STEP_BASE) ? '0 : acc_r;
-  assign acc_nxt   = acc_base + (invert ? ~operand : operand) + ACC_W'(carry);
+  // The operand is registered, so the adder works one step behind the selection
+  assign acc_base = op_first_r ? '0 : acc_r;
+  assign acc_nxt  = acc_base + op_r + ACC_W'(op_carry_r);
 
   // Drift guard product, frames * guard in 8.8, one bit of frames per step
-  assign prod_base = (step_r == STEP_BASE) ? '0 : prod_r;
-  assign prod_nxt  = prod_base + (mplier_r[0] ? mcand_r : '0);
+  assign prod_nxt = prod_r + (mplier_r[0] ? mcand_r : '0);
 
   always_ff @(posedge i_clk) begin
     if (start) begin
@@ -366,6 +370,7 @@ module rbl_psm_timebase_main
       job_time_r <= pend_r ? pend_time_r : time_r;
       mplier_r <= pend_r ? pend_frames_r : '0;
       mcand_r <= PROD_W'(i_cfg.drift_guard);
+      prod_r <= '0;
       ref_tick_r <= stamp_tick_r;
       ref_time_r <= stamp_time_r;
       anc_valid_r <= stamp_locked_r && i_rx_sync;
@@ -375,9 +380,14 @@ module rbl_psm_timebase_main
     end
 
     if (arm_state_r == ARM_CALC) begin
-      acc_r <= acc_nxt;
-      prod_r <= prod_nxt;
-      mcand_r <= mcand_r << 1;
+      op_r <= invert ? ~operand : operand;
+      op_carry_r <= carry;
+      op_first_r <= (step_r == STEP_BASE);
+      if (step_r != STEP_BASE) begin
+        acc_r <= acc_nxt;
+      end
+      prod_r   <= prod_nxt;
+      mcand_r  <= mcand_r << 1;
       mplier_r <= mplier_r >> 1;
 
       // Offset of the arm from the reference tick edge
@@ -389,9 +399,17 @@ module rbl_psm_timebase_main
       if (step_r == STEP_BASE) begin
         anc_diff_r <= $signed({1'b0, anc_count_r}) - DIFF_W'(SYNC_WHOLE);
       end
+      // The SFC borrow is split over two steps to keep the decrement short
+      if (step_r == STEP_BASE) begin
+        anc_borrow_r <= 1'b0;
+      end
       if (step_r == STEP_F13 && anc_diff_r < 0) begin
         anc_diff_r <= anc_diff_r + $signed({1'b0, FRAME_LEN});
-        anc_sfc_r  <= anc_sfc_r - 1'b1;
+        anc_sfc_r[SFC_LOW_W-1:0] <= anc_sfc_r[SFC_LOW_W-1:0] - 1'b1;
+        anc_borrow_r <= (anc_sfc_r[SFC_LOW_W-1:0] == '0);
+      end
+      if (step_r == STEP_F12 && anc_borrow_r) begin
+        anc_sfc_r[SFC_W-1:SFC_LOW_W] <= anc_sfc_r[SFC_W-1:SFC_LOW_W] - 1'b1;
       end
 
       if (step_r == STEP_DONE) begin
@@ -523,11 +541,16 @@ module rbl_psm_timebase_main
   end
 
   // Snapshot alignment. The stamp of the snapshot's tick is either the last
-  // one, the one before, or still on its way.
+  // one, the one before, or still on its way. We take the stamp first and
+  // subtract it a cycle later, so the compare and the subtraction never share
+  // a cycle.
   logic snap_hold_r;
   logic [TICK_W-1:0] snap_tick_r;
   logic [SFC_W-1:0] snap_sfc_r;
+  logic [SFC_W-1:0] snap_sfc_inc_r;
   logic [PHASE_W-1:0] snap_phase_r;
+  logic snap_diff_valid_r;
+  logic [TIME_W-1:0] snap_stamp_r;
   logic snap_sum_r;
   logic [TIME_W-1:0] snap_diff_r;
   logic [DIFF_W-1:0] snap_base_r;
@@ -540,18 +563,15 @@ module rbl_psm_timebase_main
   logic match_last;
   logic match_prev;
   logic match_next;
-  logic [TIME_W-1:0] diff_last;
-  logic [TIME_W-1:0] diff_prev;
 
   assign match_last = stamp_valid_r && (stamp_tick_r == snap_tick_r);
   assign match_prev = prev_valid_r && (prev_tick_r == snap_tick_r);
   assign match_next = stamp_valid_r && (stamp_tick_r + 1'b1 == snap_tick_r);
-  assign diff_last  = time_r - stamp_time_r;
-  assign diff_prev  = time_r - prev_time_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_hold_r <= 1'b0;
+      snap_diff_valid_r <= 1'b0;
       snap_sum_r <= 1'b0;
       snap_wrap_r <= 1'b0;
       load_r <= 1'b0;
@@ -561,7 +581,8 @@ module rbl_psm_timebase_main
       end else if (!o_link || match_last || match_prev || !match_next) begin
         snap_hold_r <= 1'b0;
       end
-      snap_sum_r <= snap_hold_r && o_link && (match_last || match_prev);
+      snap_diff_valid_r <= snap_hold_r && o_link && (match_last || match_prev);
+      snap_sum_r <= snap_diff_valid_r;
       snap_wrap_r <= snap_sum_r && (snap_diff_r[TIME_W-1:PHASE_W-1] == '0);
       load_r <= snap_wrap_r;
     end
@@ -574,17 +595,23 @@ module rbl_psm_timebase_main
       snap_phase_r <= i_snap_phase[PHASE_W+FRAC_WIDTH-1:FRAC_WIDTH];
     end
 
-    // Match: pick the stamp, add the fixed lead to the phase
-    snap_diff_r <= match_last ? diff_last : diff_prev;
+    // Match
+    if (snap_hold_r) begin
+      snap_stamp_r <= match_last ? stamp_time_r : prev_time_r;
+    end
+
+    // Cycles since the tick, and the phase plus the fixed lead
+    snap_sfc_inc_r <= snap_sfc_r + 1'b1;
+    snap_diff_r <= time_r - snap_stamp_r;
     snap_base_r <= DIFF_W'(snap_phase_r) + DIFF_W'(unsigned'(SNAP_LEAD));
 
-    // Sum: phase at the load cycle, below two frames
-    snap_pos_r  <= snap_base_r + DIFF_W'(snap_diff_r[PHASE_W-2:0]);
+    // Phase at the load cycle, below two frames
+    snap_pos_r <= snap_base_r + DIFF_W'(snap_diff_r[PHASE_W-2:0]);
 
     // Wrap into the frame
     if (snap_pos_r >= DIFF_W'(FRAME_CYCLES)) begin
       load_count_r <= PHASE_W'(snap_pos_r - DIFF_W'(FRAME_CYCLES));
-      load_sfc_r   <= snap_sfc_r + 1'b1;
+      load_sfc_r   <= snap_sfc_inc_r;
     end else begin
       load_count_r <= PHASE_W'(snap_pos_r);
       load_sfc_r   <= snap_sfc_r;
