@@ -79,7 +79,8 @@ module rbl_psm_timebase_main
   localparam int STEP_W = 5;
   localparam logic [2:0] LINK_TICKS = 3'd4;
   localparam int DIFF_W = PHASE_W + 1;
-  localparam int SFC_LOW_W = 32;
+  localparam int SFC_CHUNK = 17;
+  localparam int SFC_CHUNKS = SFC_W / SFC_CHUNK;
 
   localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
   localparam logic [PHASE_W-1:0] FRAME_LEN = PHASE_W'(FRAME_CYCLES);
@@ -399,17 +400,20 @@ module rbl_psm_timebase_main
       if (step_r == STEP_BASE) begin
         anc_diff_r <= $signed({1'b0, anc_count_r}) - DIFF_W'(SYNC_WHOLE);
       end
-      // The SFC borrow is split over two steps to keep the decrement short
-      if (step_r == STEP_BASE) begin
-        anc_borrow_r <= 1'b0;
+
+      // The SFC borrow ripples through one chunk per step to keep each
+      // decrement short
+      if (step_r == STEP_F13) begin
+        anc_borrow_r <= (anc_diff_r < 0);
+        if (anc_diff_r < 0) begin
+          anc_diff_r <= anc_diff_r + $signed({1'b0, FRAME_LEN});
+        end
       end
-      if (step_r == STEP_F13 && anc_diff_r < 0) begin
-        anc_diff_r <= anc_diff_r + $signed({1'b0, FRAME_LEN});
-        anc_sfc_r[SFC_LOW_W-1:0] <= anc_sfc_r[SFC_LOW_W-1:0] - 1'b1;
-        anc_borrow_r <= (anc_sfc_r[SFC_LOW_W-1:0] == '0);
-      end
-      if (step_r == STEP_F12 && anc_borrow_r) begin
-        anc_sfc_r[SFC_W-1:SFC_LOW_W] <= anc_sfc_r[SFC_W-1:SFC_LOW_W] - 1'b1;
+      for (int k = 0; k < SFC_CHUNKS; k++) begin
+        if (step_r == STEP_F12 + STEP_W'(unsigned'(k)) && anc_borrow_r) begin
+          anc_sfc_r[k*SFC_CHUNK+:SFC_CHUNK] <= anc_sfc_r[k*SFC_CHUNK+:SFC_CHUNK] - 1'b1;
+          anc_borrow_r <= (anc_sfc_r[k*SFC_CHUNK+:SFC_CHUNK] == '0);
+        end
       end
 
       if (step_r == STEP_DONE) begin
