@@ -138,11 +138,9 @@ module rbl_psm_timebase
       .o_q    (rx_sync_sleep)
   );
 
-  // Into the main domain. The core's flags read high until their first real
-  // sample, so a main reset alone is not taken for a core reset.
-  rbl_psm_sync_bit #(
-      .RESET_VAL(1'b1)
-  ) u_core_up_sync (
+  // Into the main domain. The seen flag reads high until its first real
+  // sample, so a stale low from before a main reset cannot raise the main flag.
+  rbl_psm_sync_bit u_core_up_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_d    (core_up),

@@ -129,20 +129,26 @@ module rbl_psm_timebase_main
   // Tick tracking
   logic [TICK_W-1:0] count_seen_r;
   logic count_known_r;
+  logic core_seen_r;
   logic tick_inc;
   logic tick_jump;
   logic core_down;
 
   assign tick_inc  = (i_tick_count == count_seen_r + 1'b1);
   assign tick_jump = (i_tick_count != count_seen_r) && !tick_inc;
-  assign core_down = !i_core_up || (tick_jump && count_known_r);
+  // A core reset shows as its flag dropping after we saw it high, or as a
+  // jump of the count. A core that has not been up since our own reset is
+  // no fault.
+  assign core_down = (core_seen_r && !i_core_up) || (tick_jump && count_known_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_seen_r  <= '0;
       count_known_r <= 1'b0;
+      core_seen_r   <= 1'b0;
     end else begin
       count_seen_r <= i_tick_count;
+      core_seen_r  <= i_core_up;
       if (tick_inc) begin
         count_known_r <= 1'b1;
       end
