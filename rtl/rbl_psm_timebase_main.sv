@@ -492,6 +492,17 @@ module rbl_psm_timebase_main
         armed_r <= 1'b0;
       end
 
+      // Core reset or count jump. A job in progress refers to the old count, so
+      // it is dropped as well, and only a later anchor can clear the fault.
+      if (core_down) begin
+        arm_state_r <= ARM_IDLE;
+        pend_r <= 1'b0;
+        busy_r <= 1'b0;
+        armed_r <= 1'b0;
+        anchored_r <= 1'b0;
+        rst_fault_r <= 1'b1;
+      end
+
       // Lost link: the transfer in flight and any earlier request are dropped
       if (!o_link) begin
         arm_state_r <= ARM_IDLE;
@@ -504,13 +515,6 @@ module rbl_psm_timebase_main
       if (i_arm_req) begin
         pend_r  <= 1'b1;
         busy_r  <= 1'b1;
-        armed_r <= 1'b0;
-      end
-
-      // Core reset or count jump
-      if (core_down) begin
-        anchored_r <= 1'b0;
-        rst_fault_r <= 1'b1;
         armed_r <= 1'b0;
       end
     end
