@@ -1,0 +1,2 @@
+rbl_psm_drift_pkg.sv
+rbl_psm_estimator_tb.sv
