@@ -1,0 +1,644 @@
+// Drift estimator.
+// We predict the stamp of every sleep tick by adding the ratio to the last
+// prediction, and at each in-sync frame strobe we feed the error of the latest
+// tick into a PI loop (Kp into the prediction, Ki into the ratio) with outlier
+// rejection and a lock flag. After a receiver-off interval or a sync loss the
+// prediction is reloaded from the latest stamp. After a receiver-off interval
+// the ratio also takes the interval's error divided by its ticks, with the main
+// clock's drift while the receiver was off folded out against the frame grid.
+module rbl_psm_estimator
+  import rbl_psm_pkg::*;
+#(
+    parameter int FRAC_WIDTH = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Only the gain, outlier and lock fields are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input psm_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic              i_tick_valid,
+    input logic [TIME_W-1:0] i_tick_stamp,
+    input logic              i_frame_sync,
+    input logic              i_rx_sync,
+    input logic              i_rx_off,
+    input logic              i_freeze,
+
+    input logic i_ratio_load,
+    // A build with fewer fraction bits drops the low bits of a loaded ratio.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [RATIO_SW_W-1:0] i_ratio_load_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [RATIO_INT_W+FRAC_WIDTH-1:0] o_ratio,
+    output logic [            RATIO_SW_W-1:0] o_ratio_sw,
+    output logic                              o_lock,
+    output logic [                 ERR_W-1:0] o_err,
+    output logic                              o_ev_outlier,
+    output logic                              o_ev_reinit
+);
+
+  // Widths
+  localparam int RATIO_W = RATIO_INT_W + FRAC_WIDTH;
+  localparam int RATIO_HIGH_W = RATIO_INT_W + 2;
+  localparam int ALIGN = FRAC_WIDTH - GAIN_W;
+  localparam int MUL_ERR_W = 17;
+  localparam int PROD_W = MUL_ERR_W + GAIN_W;
+  localparam int PROD_INT_W = PROD_W - GAIN_W;
+  localparam int RUN_W = 8;
+  localparam int TICKS_W = 24;
+  localparam int GRID_W = ERR_W + 1;
+  localparam int FOLD_W = 16;
+  localparam int DIV_W = FOLD_W + FRAC_WIDTH;
+
+  // Constants
+  localparam logic [RATIO_W-1:0] RATIO_RESET = RATIO_NOMINAL_SW[RATIO_SW_W-1-:RATIO_W];
+  localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
+  localparam logic [TICKS_W-1:0] DIV_FRAME = TICKS_W'(FRAME_CYCLES);
+  localparam logic [TICKS_W-1:0] HALF_FRAME = TICKS_W'(FRAME_CYCLES / 2);
+  localparam logic [TICKS_W-1:0] TICKS_MAX = '1;
+  localparam logic [RUN_W-1:0] RUN_MAX = '1;
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_ROUND,
+    SEQ_MAGNITUDE,
+    SEQ_CLASSIFY,
+    SEQ_MUL_KP,
+    SEQ_MUL_KI,
+    SEQ_RELOAD,
+    SEQ_GRID_SUB,
+    SEQ_GRID_MAG,
+    SEQ_GRID_DIV,
+    SEQ_RATE_DIV,
+    SEQ_DRAIN
+  } seq_state_e;
+
+  // Ratio and prediction of the latest tick (32.FRAC, wraps with local time)
+  logic [RATIO_W-1:0] ratio_r;
+  logic [TIME_W-1:0] pred_int_r;
+  logic [FRAC_WIDTH-1:0] pred_frac_r;
+  logic [TIME_W-1:0] stamp_r;
+  logic stamp_valid_r;
+
+  // Restart and interval bookkeeping
+  logic need_reload_r;
+  logic was_off_r;
+  logic ref_valid_r;
+  logic [TICKS_W-1:0] ticks_since_r;
+  logic [PHASE_W-1:0] frame_phase_r;
+
+  // Update sequencer
+  seq_state_e state_r;
+  logic reload_mode_r;
+  logic correct_mode_r;
+  logic [TIME_W-1:0] exact_int_r;
+  logic [FRAC_WIDTH-1:0] exact_frac_r;
+  logic [ERR_W-1:0] err_r;
+  logic [ERR_W-1:0] magnitude_r;
+  logic [TICKS_W-1:0] corr_ticks_r;
+  logic [PHASE_W-1:0] corr_phase_r;
+  logic [GRID_W-1:0] grid_err_r;
+  logic grid_neg_r;
+  logic fold_neg_r;
+  logic [RUN_W-1:0] outlier_run_r;
+  logic [RUN_W-1:0] lock_run_r;
+  logic lock_r;
+  logic ev_outlier_r;
+  logic ev_reinit_r;
+
+  // Prediction adder requests and pipeline
+  logic seq_op_valid_r;
+  logic [FRAC_WIDTH-1:0] seq_op_low_r;
+  logic [TIME_W-1:0] seq_op_high_r;
+  logic tick_pending_r;
+  logic [TIME_W-1:0] tick_hold_r;
+  logic pipe_busy_r;
+  logic pipe_tick_r;
+  logic [TIME_W-1:0] pipe_stamp_r;
+  logic [FRAC_WIDTH-1:0] pipe_low_r;
+  logic pipe_carry_r;
+  logic [TIME_W-1:0] pipe_high_op_r;
+
+  // Ratio adder pipeline
+  logic ratio_busy_r;
+  logic [FRAC_WIDTH-1:0] ratio_low_r;
+  logic ratio_carry_r;
+  logic [RATIO_HIGH_W-1:0] ratio_high_op_r;
+
+  // Serial units
+  logic mul_start;
+  logic [GAIN_W-1:0] mul_gain;
+  logic mul_busy;
+  logic mul_done;
+  logic [PROD_W-1:0] mul_product;
+  logic div_start;
+  logic [DIV_W-1:0] div_dividend;
+  logic [TICKS_W-1:0] div_divisor;
+  logic div_busy;
+  logic div_done;
+  logic [DIV_W-1:0] div_quotient;
+  logic [TICKS_W-1:0] div_remainder;
+
+  // Cycle decisions
+  logic abort;
+  logic take;
+  logic tick_now;
+  logic [TIME_W-1:0] tick_stamp_now;
+  logic issue_tick;
+  logic issue_seq;
+  logic tick_commit;
+  logic seq_commit;
+  logic pipe_seq;
+  logic [FRAC_WIDTH-1:0] issue_low;
+  logic [TIME_W-1:0] issue_high;
+  logic over_thresh;
+  logic accept;
+  logic in_bound;
+  logic [RUN_W-1:0] outlier_run_next;
+  logic [RUN_W-1:0] lock_run_next;
+  logic [PROD_INT_W-1:0] product_int;
+  logic [FRAC_WIDTH-1:0] product_frac;
+  logic [GRID_W-1:0] grid_magnitude;
+  logic fold_big;
+  logic [TICKS_W-1:0] fold_magnitude;
+  logic [FOLD_W-1:0] rate_int;
+  logic [FRAC_WIDTH-1:0] rate_frac;
+  logic fold_ok;
+  logic ratio_issue;
+  logic [FRAC_WIDTH-1:0] ratio_issue_low;
+  logic [RATIO_HIGH_W-1:0] ratio_issue_high;
+  logic ratio_issue_carry;
+  logic [RATIO_HIGH_W-1:0] ratio_high_sum;
+
+  // Freeze and load both end an update in progress
+  assign abort = i_freeze || i_ratio_load;
+
+  // Strobes taken while idle, others are dropped
+  assign take = i_frame_sync && i_rx_sync && !i_rx_off && !abort && stamp_valid_r
+      && state_r == SEQ_IDLE;
+
+  // Product alignment to FRAC fraction bits
+  assign product_int = mul_product[PROD_W-1:GAIN_W];
+  assign product_frac = {mul_product[GAIN_W-1:0], {ALIGN{1'b0}}};
+
+  // Prediction adder issue, ticks first
+  assign tick_now = i_tick_valid || tick_pending_r;
+  assign tick_stamp_now = tick_pending_r ? tick_hold_r : i_tick_stamp;
+  assign issue_tick = tick_now && !pipe_busy_r;
+  assign issue_seq = seq_op_valid_r && !tick_now && !pipe_busy_r && !abort;
+  assign issue_low = issue_tick ? ratio_r[FRAC_WIDTH-1:0] : seq_op_low_r;
+  assign issue_high = issue_tick ? TIME_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]) : seq_op_high_r;
+
+  // A correction in flight is dropped by an abort, a tick never is
+  assign pipe_seq = pipe_busy_r && !pipe_tick_r;
+  assign tick_commit = pipe_busy_r && pipe_tick_r;
+  assign seq_commit = pipe_seq && !abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_pending_r <= 1'b0;
+      pipe_busy_r <= 1'b0;
+      pipe_tick_r <= 1'b0;
+      pred_int_r <= '0;
+      pred_frac_r <= '0;
+      stamp_r <= '0;
+      stamp_valid_r <= 1'b0;
+    end else begin
+      tick_pending_r <= tick_now && pipe_busy_r;
+      pipe_busy_r <= issue_tick || issue_seq;
+      if (issue_tick || issue_seq) begin
+        pipe_tick_r <= issue_tick;
+      end
+
+      // Second half, whole prediction written at once
+      if (tick_commit || seq_commit) begin
+        pred_int_r  <= pred_int_r + pipe_high_op_r + TIME_W'(pipe_carry_r);
+        pred_frac_r <= pipe_low_r;
+      end
+      if (tick_commit) begin
+        stamp_r <= pipe_stamp_r;
+        stamp_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // First half of the prediction adder
+  always_ff @(posedge i_clk) begin
+    if (tick_now) begin
+      tick_hold_r <= tick_stamp_now;
+    end
+    if (issue_tick || issue_seq) begin
+      {pipe_carry_r, pipe_low_r} <= {1'b0, pred_frac_r} + {1'b0, issue_low};
+      pipe_high_op_r <= issue_high;
+      pipe_stamp_r <= tick_stamp_now;
+    end
+  end
+
+  // Ratio adder, second half saturates to the 15-bit integer range
+  assign ratio_high_sum = {2'b00, ratio_r[RATIO_W-1:FRAC_WIDTH]} + ratio_high_op_r
+      + RATIO_HIGH_W'(ratio_carry_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ratio_r <= RATIO_RESET;
+      ratio_busy_r <= 1'b0;
+    end else begin
+      ratio_busy_r <= ratio_issue;
+      if (i_ratio_load) begin
+        ratio_r <= i_ratio_load_value[RATIO_SW_W-1-:RATIO_W];
+      end else if (ratio_busy_r && !i_freeze) begin
+        if (ratio_high_sum[RATIO_HIGH_W-1]) begin
+          ratio_r <= '0;
+        end else if (ratio_high_sum[RATIO_INT_W]) begin
+          ratio_r <= '1;
+        end else begin
+          ratio_r <= {ratio_high_sum[RATIO_INT_W-1:0], ratio_low_r};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ratio_issue) begin
+      {ratio_carry_r, ratio_low_r} <= {1'b0, ratio_r[FRAC_WIDTH-1:0]} + {1'b0, ratio_issue_low}
+          + (FRAC_WIDTH + 1)'(ratio_issue_carry);
+      ratio_high_op_r <= ratio_issue_high;
+    end
+  end
+
+  // Restart flags, ticks and frame phase since the last strobe taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      need_reload_r <= 1'b1;
+      was_off_r <= 1'b0;
+      ref_valid_r <= 1'b0;
+      ticks_since_r <= '0;
+      frame_phase_r <= '0;
+    end else begin
+      if (!i_rx_sync || i_rx_off || abort) begin
+        need_reload_r <= 1'b1;
+      end else if (take) begin
+        need_reload_r <= 1'b0;
+      end
+
+      if (i_rx_off) begin
+        was_off_r <= 1'b1;
+      end else if (take && need_reload_r) begin
+        was_off_r <= 1'b0;
+      end
+
+      if (abort) begin
+        ref_valid_r <= 1'b0;
+      end else if (take) begin
+        ref_valid_r <= 1'b1;
+      end
+
+      if (take) begin
+        ticks_since_r <= TICKS_W'(tick_commit);
+      end else if (tick_commit && ticks_since_r != TICKS_MAX) begin
+        ticks_since_r <= ticks_since_r + 1'b1;
+      end
+
+      // Frame grid position in main cycles since the last strobe taken. It
+      // counts real cycles, so a bench that skips idle cycles must not skip
+      // any between two in-sync strobes around a receiver-off interval.
+      if (take) begin
+        frame_phase_r <= PHASE_W'(1);
+      end else if (frame_phase_r == FRAME_LAST) begin
+        frame_phase_r <= '0;
+      end else begin
+        frame_phase_r <= frame_phase_r + 1'b1;
+      end
+    end
+  end
+
+  // Error classification
+  assign over_thresh = magnitude_r[ERR_W-1:16] != '0 || magnitude_r[15:0] > i_cfg.outlier_thresh;
+  assign in_bound = magnitude_r[ERR_W-1:16] == '0 && magnitude_r[15:0] <= i_cfg.lock_bound;
+  assign outlier_run_next = outlier_run_r + 1'b1;
+  assign lock_run_next = lock_run_r == RUN_MAX ? RUN_MAX : lock_run_r + 1'b1;
+
+  // Interval error folded onto the frame grid, so main-clock drift while the
+  // receiver was off drops out and only the ratio error is left.
+  assign grid_magnitude = grid_err_r[GRID_W-1] ? -grid_err_r : grid_err_r;
+  assign fold_big = div_remainder >= HALF_FRAME;
+  assign fold_magnitude = fold_big ? DIV_FRAME - div_remainder : div_remainder;
+
+  // Interval errors above the outlier threshold are not spread into the ratio
+  assign fold_ok = fold_magnitude <= TICKS_W'(i_cfg.outlier_thresh);
+  assign rate_int = div_quotient[DIV_W-1:FRAC_WIDTH];
+  assign rate_frac = div_quotient[FRAC_WIDTH-1:0];
+
+  // Serial unit and ratio adder requests
+  assign accept = state_r == SEQ_CLASSIFY && !reload_mode_r && !over_thresh;
+  assign mul_start = !abort && (accept || (state_r == SEQ_MUL_KP && mul_done));
+  assign mul_gain = state_r == SEQ_MUL_KP ? i_cfg.ki : i_cfg.kp;
+
+  assign div_start = !abort && (state_r == SEQ_GRID_MAG || (state_r == SEQ_GRID_DIV && div_done
+      && fold_ok));
+  assign div_dividend = state_r == SEQ_GRID_DIV ? {FOLD_W'(fold_magnitude), {FRAC_WIDTH{1'b0}}}
+      : DIV_W'(grid_magnitude);
+  assign div_divisor = state_r == SEQ_GRID_DIV ? corr_ticks_r : DIV_FRAME;
+
+  assign ratio_issue = !abort && ((state_r == SEQ_MUL_KI && mul_done)
+      || (state_r == SEQ_RATE_DIV && div_done));
+
+  always_comb begin
+    if (state_r == SEQ_RATE_DIV) begin
+      ratio_issue_low   = fold_neg_r ? ~rate_frac : rate_frac;
+      ratio_issue_high  = fold_neg_r ? ~RATIO_HIGH_W'(rate_int) : RATIO_HIGH_W'(rate_int);
+      ratio_issue_carry = fold_neg_r;
+    end else begin
+      ratio_issue_low   = product_frac;
+      ratio_issue_high  = product_int;
+      ratio_issue_carry = 1'b0;
+    end
+  end
+
+  // Update sequencer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SEQ_IDLE;
+      seq_op_valid_r <= 1'b0;
+      err_r <= '0;
+      outlier_run_r <= '0;
+      lock_run_r <= '0;
+      lock_r <= 1'b0;
+      ev_outlier_r <= 1'b0;
+      ev_reinit_r <= 1'b0;
+    end else begin
+      ev_outlier_r <= 1'b0;
+      ev_reinit_r  <= 1'b0;
+      if (issue_seq) begin
+        seq_op_valid_r <= 1'b0;
+      end
+
+      if (abort) begin
+        state_r <= SEQ_IDLE;
+        seq_op_valid_r <= 1'b0;
+        outlier_run_r <= '0;
+        lock_run_r <= '0;
+        lock_r <= 1'b0;
+      end else begin
+        case (state_r)
+          SEQ_IDLE: begin
+            if (take) begin
+              state_r <= SEQ_ROUND;
+            end
+          end
+
+          // Round half up from the exact error
+          SEQ_ROUND: begin
+            err_r   <= exact_int_r + TIME_W'(exact_frac_r[FRAC_WIDTH-1]);
+            state_r <= SEQ_MAGNITUDE;
+          end
+
+          SEQ_MAGNITUDE: begin
+            state_r <= SEQ_CLASSIFY;
+          end
+
+          SEQ_CLASSIFY: begin
+            if (reload_mode_r) begin
+              outlier_run_r <= '0;
+              lock_run_r <= '0;
+              state_r <= SEQ_RELOAD;
+            end else if (over_thresh) begin
+              ev_outlier_r <= 1'b1;
+              lock_run_r   <= '0;
+              if (outlier_run_next >= i_cfg.outlier_run) begin
+                ev_reinit_r <= 1'b1;
+                outlier_run_r <= '0;
+                lock_r <= 1'b0;
+                state_r <= SEQ_RELOAD;
+              end else begin
+                outlier_run_r <= outlier_run_next;
+                state_r <= SEQ_IDLE;
+              end
+            end else begin
+              outlier_run_r <= '0;
+              if (in_bound) begin
+                lock_run_r <= lock_run_next;
+                if (lock_run_next >= i_cfg.lock_run) begin
+                  lock_r <= 1'b1;
+                end
+              end else begin
+                lock_run_r <= '0;
+              end
+              state_r <= SEQ_MUL_KP;
+            end
+          end
+
+          // Kp into the prediction, then Ki into the ratio
+          SEQ_MUL_KP: begin
+            if (mul_done) begin
+              seq_op_valid_r <= 1'b1;
+              seq_op_low_r <= product_frac;
+              seq_op_high_r <= {{(TIME_W - PROD_INT_W) {product_int[PROD_INT_W-1]}}, product_int};
+              state_r <= SEQ_MUL_KI;
+            end
+          end
+
+          SEQ_MUL_KI: begin
+            if (mul_done) begin
+              state_r <= SEQ_DRAIN;
+            end
+          end
+
+          // Reload from the latest stamp by adding the exact error
+          SEQ_RELOAD: begin
+            seq_op_valid_r <= 1'b1;
+            seq_op_low_r <= exact_frac_r;
+            seq_op_high_r <= exact_int_r;
+            state_r <= correct_mode_r ? SEQ_GRID_SUB : SEQ_DRAIN;
+          end
+
+          // Interval error less the frame phase moved on the main clock
+          SEQ_GRID_SUB: begin
+            grid_err_r <= {err_r[ERR_W-1], err_r} - GRID_W'(corr_phase_r);
+            state_r <= SEQ_GRID_MAG;
+          end
+
+          SEQ_GRID_MAG: begin
+            state_r <= SEQ_GRID_DIV;
+          end
+
+          SEQ_GRID_DIV: begin
+            if (div_done) begin
+              state_r <= fold_ok ? SEQ_RATE_DIV : SEQ_DRAIN;
+            end
+          end
+
+          SEQ_RATE_DIV: begin
+            if (div_done) begin
+              state_r <= SEQ_DRAIN;
+            end
+          end
+
+          // Leave once both adders have written back
+          SEQ_DRAIN: begin
+            if (!seq_op_valid_r && !pipe_seq && !ratio_busy_r) begin
+              state_r <= SEQ_IDLE;
+            end
+          end
+
+          default: state_r <= SEQ_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Mode of the update, and the signs along the correction path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_mode_r <= 1'b0;
+      correct_mode_r <= 1'b0;
+      grid_neg_r <= 1'b0;
+      fold_neg_r <= 1'b0;
+    end else begin
+      if (take) begin
+        reload_mode_r <= need_reload_r;
+        correct_mode_r <= need_reload_r && was_off_r && ref_valid_r && ticks_since_r != '0
+            && ticks_since_r != TICKS_MAX;
+      end
+      if (state_r == SEQ_GRID_MAG) begin
+        grid_neg_r <= grid_err_r[GRID_W-1];
+      end
+      if (state_r == SEQ_GRID_DIV && div_done) begin
+        fold_neg_r <= grid_neg_r ^ fold_big;
+      end
+    end
+  end
+
+  // Snapshots at the strobe, exact error of the latest tick
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      exact_int_r  <= stamp_r + ~pred_int_r + TIME_W'(pred_frac_r == '0);
+      exact_frac_r <= -pred_frac_r;
+      corr_ticks_r <= ticks_since_r;
+      corr_phase_r <= frame_phase_r;
+    end
+    if (state_r == SEQ_MAGNITUDE) begin
+      magnitude_r <= err_r[ERR_W-1] ? -err_r : err_r;
+    end
+  end
+
+  rbl_psm_serial_mult #(
+      .A_W(MUL_ERR_W),
+      .B_W(GAIN_W)
+  ) u_mult (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (mul_start),
+      .i_abort  (abort),
+      .i_a      (err_r[MUL_ERR_W-1:0]),
+      .i_b      (mul_gain),
+      .o_busy   (mul_busy),
+      .o_done   (mul_done),
+      .o_product(mul_product)
+  );
+
+  rbl_psm_serial_div #(
+      .DIVIDEND_W(DIV_W),
+      .DIVISOR_W (TICKS_W)
+  ) u_div (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_abort    (abort),
+      .i_dividend (div_dividend),
+      .i_divisor  (div_divisor),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder)
+  );
+
+  // Outputs
+  assign o_ratio = ratio_r;
+  assign o_ratio_sw = {ratio_r, {(RATIO_SW_FRAC_W - FRAC_WIDTH) {1'b0}}};
+  assign o_lock = lock_r;
+  assign o_err = err_r;
+  assign o_ev_outlier = ev_outlier_r;
+  assign o_ev_reinit = ev_reinit_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  initial begin
+    assert (FRAC_WIDTH >= 24 && FRAC_WIDTH <= RATIO_SW_FRAC_W)
+    else $error("FRAC_WIDTH out of range");
+    assert (PROD_INT_W == RATIO_HIGH_W)
+    else $error("product integer part and ratio adder differ in width");
+  end
+
+  // Lock clears on freeze and on ratio load
+  a_lock_freeze :
+  assert property (i_freeze |=> !o_lock);
+
+  a_lock_load :
+  assert property (i_ratio_load |=> !o_lock);
+
+  // Lock rises only on an accepted update
+  a_lock_rise :
+  assert property ($rose(o_lock) |-> $past(accept));
+
+  // Frozen: no ratio or error update, no events, the prediction moves only by ticks
+  a_freeze_ratio :
+  assert property (i_freeze && !i_ratio_load |=> $stable(o_ratio));
+
+  a_freeze_err :
+  assert property (i_freeze |=> $stable(o_err));
+
+  a_freeze_events :
+  assert property (i_freeze |=> !o_ev_outlier && !o_ev_reinit);
+
+  a_freeze_prediction :
+  assert property (i_freeze && !tick_commit |=> $stable({pred_int_r, pred_frac_r}));
+
+  // The ratio changes only by a load or the ratio adder
+  a_ratio_source :
+  assert property (!i_ratio_load && !ratio_busy_r |=> $stable(o_ratio));
+
+  // A load wins over an update in flight
+  a_load_wins :
+  assert property (i_ratio_load |=> o_ratio == i_ratio_load_value[RATIO_SW_W-1-:RATIO_W]);
+
+  // A re-initialization is also a rejected sample
+  a_reinit_outlier :
+  assert property (o_ev_reinit |-> o_ev_outlier);
+
+  // Every tick reaches the prediction within three cycles
+  a_tick_applied :
+  assert property (i_tick_valid |-> ##[1:3] tick_commit);
+
+  // Ticks come a sleep period apart, so at most one ever waits
+  a_tick_single :
+  assert property (i_tick_valid |-> !tick_pending_r);
+
+  // Serial units start only when idle
+  a_mul_idle :
+  assert property (mul_start |-> !mul_busy);
+
+  a_div_idle :
+  assert property (div_start |-> !div_busy);
+
+  // An accepted error fits the multiplier
+  a_mul_range :
+  assert property (mul_start |-> err_r[ERR_W-1:MUL_ERR_W-1] == '0 || err_r[ERR_W-1:MUL_ERR_W-1] == '1);
+
+  // A folded interval error stays within half a frame
+  a_fold_range :
+  assert property (state_r == SEQ_GRID_DIV && div_done |-> fold_magnitude <= HALF_FRAME);
+
+  // No strobe is taken before the last update has written back
+  a_take_quiet :
+  assert property (take |-> !seq_op_valid_r && !pipe_seq && !ratio_busy_r);
+`endif
+
+endmodule
