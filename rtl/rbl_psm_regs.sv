@@ -537,21 +537,45 @@ module rbl_psm_regs
 
   // Event counters
   logic [NUM_COUNTERS-1:0] counter_write;
+  logic [NUM_COUNTERS-1:0] counter_apply_r;
+  logic [NUM_COUNTERS-1:0] held_event_r;
+  logic [DATA_W-1:0] count_data_r;
+  logic [DATA_W-1:0] count_mask_r;
   logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_base;
   logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_nxt;
 
-  // The write merge sits ahead of the increment, so a write and an event in the
-  // same cycle store the written value plus one. The merge is a single AND-OR
-  // level, and the increment with its carry out is the stage's one add.
+  // A counter write lands one cycle after its access, so the bus ports stay out
+  // of the adder. In the access cycle the counter holds and keeps its event, and
+  // the cycle after adds that event and its own to the merged value. No read can
+  // see the counter in between, because the next read registers its data two
+  // cycles after the write at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_apply_r <= '0;
+      held_event_r <= '0;
+      count_data_r <= '0;
+      count_mask_r <= '0;
+    end else begin
+      counter_apply_r <= counter_write;
+      held_event_r <= counter_write & i_events;
+      if (|counter_write) begin
+        count_data_r <= i_pwdata & lane_mask;
+        count_mask_r <= lane_mask;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
+    logic [1:0] step;
     logic carry;
     logic [DATA_W-1:0] sum;
 
     assign counter_write[i] = write_enable && counter_hit && int'(counter_idx) == i;
-    assign count_base[i] = counter_write[i] ? (i_pwdata & lane_mask) | (count_r[i] & ~lane_mask)
+    assign count_base[i] = counter_apply_r[i] ? count_data_r | (count_r[i] & ~count_mask_r)
         : count_r[i];
-    assign {carry, sum} = {1'b0, count_base[i]} + (DATA_W + 1)'(i_events[i]);
-    assign count_nxt[i] = sum | {DATA_W{carry}};
+    assign step = 2'(held_event_r[i]) + 2'(i_events[i]);
+    assign {carry, sum} = {1'b0, count_base[i]} + (DATA_W + 1)'(step);
+    assign count_nxt[i] = counter_write[i] ? count_r[i] : sum | {DATA_W{carry}};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -593,14 +617,21 @@ module rbl_psm_regs
   // Last-cycle values for the checks below
   logic [DATA_W-1:0] prdata_last_r;
   logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_step_r;
-  logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_written_r;
+  logic [NUM_COUNTERS-1:0][DATA_W+1:0] write_expect_r;
 
+  // A counter written in cycle W must read, from cycle W + 2 on, the merged
+  // value plus the events of W and W + 1, saturated
   always_ff @(posedge i_clk) begin
     prdata_last_r <= o_prdata;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       count_step_r[i] <= count_r[i] + DATA_W'(i_events[i]);
+      if (counter_write[i]) begin
+        write_expect_r[i] <= {2'b00, (i_pwdata & lane_mask) | (count_r[i] & ~lane_mask)}
+            + (DATA_W + 2)'(i_events[i]);
+      end else begin
+        write_expect_r[i] <= write_expect_r[i] + (DATA_W + 2)'(i_events[i]);
+      end
     end
-    count_written_r <= count_base;
   end
 
   // APB response
@@ -663,18 +694,28 @@ module rbl_psm_regs
   end
 
   // Counters
+  localparam logic [DATA_W-1:0] COUNT_MAX = '1;
+  logic [NUM_COUNTERS-1:0][DATA_W-1:0] write_expect_sat;
+
+  write_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |counter_apply_r |-> !(|counter_write) && !read_capture);
+
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_count_check
     count_saturates_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        &count_r[i] && !counter_write[i] |=> &count_r[i]);
+        &count_r[i] && !counter_apply_r[i] |=> &count_r[i]);
 
     count_step_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !counter_write[i] && !(&count_r[i]) |=> count_r[i] == count_step_r[i]);
+        !counter_write[i] && !counter_apply_r[i] && !(&count_r[i]) |=> count_r[i] == count_step_r[i]);
+
+    assign write_expect_sat[i] = write_expect_r[i] > (DATA_W + 2)'(COUNT_MAX) ? COUNT_MAX
+        : write_expect_r[i][DATA_W-1:0];
 
     count_write_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        counter_write[i] && !i_events[i] |=> count_r[i] == count_written_r[i]);
+        counter_apply_r[i] |=> count_r[i] == write_expect_sat[i]);
   end
 `endif
 
