@@ -40,6 +40,7 @@ elab:
 	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));)
 
 test:
+	python3 dv/tests/check_regs_header.py
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
