@@ -50,7 +50,12 @@ one wait state: ``o_pready`` is low in the first access cycle and high in the
 second, with ``o_prdata``. An access to an unmapped address completes in the
 same number of cycles with ``o_pslverr`` high, writes nothing and reads 0.
 Writes to read-only fields are ignored without an error. Only the bytes whose
-``i_pstrb`` bit is set are written.
+``i_pstrb`` bit is set are written, and ``i_pstrb`` is ignored on reads.
+``o_prdata`` holds its value between reads. A write takes effect at the end of
+its access cycle, except that a write of 1 to ``SW_WAKE`` or ``LOAD`` pulses in
+the following cycle and a counter write lands in the following cycle, which no
+read can observe because a read returns data two cycles after its setup at the
+earliest.
 
 OLT events
 ~~~~~~~~~~
@@ -166,6 +171,9 @@ Offset  Register      Bits    Field      Access      Reset, meaning
 0x01C   PWR_FAULT     7:0     FAULT      W1C         0, per-domain fault bits
 ======  ============  ======  =========  ==========  ==================================
 
+The PWR_FAULT bits do not drive ``o_irq`` themselves. Each fault also sets the
+power-fault interrupt cause, which does.
+
 Interrupt causes: bit 0 wake, 1 low-power entry, 2 power fault (timeout or
 dropped acknowledgment), 3 request failure, 4 oscillator fault, 5 grant miss,
 6 estimator re-initialization, 7 phase error recorded.
@@ -206,7 +214,7 @@ Offset  Register      Bits    Field      Access  Reset, meaning
 0x058   EST_LOCK      15:0    BOUND      RW      8 cycles
 \                     23:16   RUN        RW      16
 0x05C   RATIO_INT     14:0    INT        RW      read: current ratio, 18,984;
-                                                 write: load value
+                                                 write: load value, reset 18,984
 0x060   RATIO_FRAC    31:0    FRAC       RW      read: fraction captured by the
                                                  last RATIO_INT read; write: load
                                                  value, reset 0x60000000
