@@ -31,7 +31,7 @@ is before ``b`` when the 32-bit difference ``b - a`` read as signed is
 positive.
 
 The frame strobe is a one-cycle internal pulse at every frame start. While the
-framer is in sync it is the registered ``i_frame_sync``. Otherwise the frame
+framer is in sync it follows ``i_frame_sync`` by two cycles. Otherwise the frame
 timer flywheels on 77,760 cycles from the last frame start or from the last
 timebase snapshot. Every timer of the engine and of negotiation counts frame
 strobes. A timer started with the value N expires at the N-th frame strobe after
@@ -422,6 +422,52 @@ Phase budget for a 200 ms sleep (6,554 ticks, 124.4 million cycles): 622
 cycles. A ratio error of 2 ppm costs 249 and 1 ppm/s wander costs 12. The anchor
 and stamps cost 3, and 100 ppm of main-clock error over one snapshot interval
 costs 8, which leaves about 4.8 ppm for the ratio.
+
+Timebase details
+~~~~~~~~~~~~~~~~
+
+The rules below fix the timebase to the cycle.
+
+* Stamps. A tick edge lies 2 to 3 cycles before its stamp (2.5 on average),
+  and the stamp reaches the estimator one cycle after the stamped cycle.
+* Arm payload. An arm carries a wake enable, the early-wake point, a
+  reference tick (the last stamped tick at the arm), and, when in sync, an
+  anchor (SFC and phase at the reference tick, and the ratio). The phase is the
+  frame timer's count at the stamp minus 2.5 cycles. A transfer with the wake
+  enable low carries an anchor alone, which re-anchors the core after a
+  sleep-domain reset once the framer is in sync.
+* Early-wake point. It is counted in whole cycles after the reference tick:
+  interval frames times 77,760, plus the cycles from the reference stamp to the
+  arm plus 3, minus the ratio's integer part plus 1, minus the receive-path lock
+  times, minus the drift guard rounded down plus 1. A negative result fires at
+  once.
+* Firing. The core fires at the first tick where the ticks since the reference
+  tick times the ratio reach the early-wake point, never on the tick the arm
+  lands. Ticks already past the reference are caught up at two per tick.
+* Arm timing. The armed flag rises 2 to 3 ticks after the request. A request
+  while the sleep domain is down ends the transfer at once with the flag low. A
+  new request supersedes one in progress.
+* Snapshots. The first snapshot follows the catch-up, then one every 4 ticks.
+  Snapshots stop at the first tick on which sync is seen again after the arm. A
+  snapshot loads the frame timer with its phase plus the cycles since the
+  snapshot's stamp plus 3, and a load that crosses a frame boundary still gives
+  exactly one strobe per frame.
+* Prediction valid is set by a frame sync in sync or by a snapshot of an
+  anchored arm, and cleared by any timebase fault and by either reset. The
+  phase error is recorded only while the prediction is valid and there is no
+  fault. ``o_pred_frame_start`` follows the frame timer's strobe.
+* Link. After a main reset the main side raises its flag once it has counted
+  4 tick increments with the core's echo of the flag low. The core disarms
+  whenever it sees the main flag low. The link is back about 7 ticks after a
+  short main reset.
+* The oscillator is declared stopped when the cycles since the last tick reach
+  ``WDOG.THRESH``. A good tick arrives within the threshold. The fault event
+  counts every rise of the timebase fault, whether from the watchdog or from a
+  sleep-domain reset. A core not seen out of reset since the main reset is no
+  fault.
+* The minimum listen window is the framer's sync acquisition plus one frame
+  plus about 4 ticks (122 µs) for the next arm. The lock times are already
+  covered before the interval's end.
 
 Oscillator watchdog
 ~~~~~~~~~~~~~~~~~~~
