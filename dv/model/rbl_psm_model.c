@@ -137,6 +137,8 @@ typedef struct {
   int pending;
   int pending_type;
   long long pending_cycle;
+  int next_valid;
+  int next_type;
   int last_ack;
   int replaced_type;
   long long replaced_cycle;
@@ -170,6 +172,8 @@ typedef struct {
 typedef struct {
   int inflight;
   int walk;
+  int foreign;
+  int stale;
   int seq_len;
   int seq[2];
   long long deadline;
@@ -273,7 +277,14 @@ static int target_of(int st) {
   }
 }
 
-static int timer_expired(int rem, int strobe) { return rem == 0 || (rem == 1 && strobe); }
+/*
+ * A timer expires in the cycle after its N-th strobe, as N = 0 expires in the
+ * cycle after the start: the strobe counts at the edge that ends its cycle.
+ */
+static int timer_expired(int rem, int strobe) {
+  (void)strobe;
+  return rem == 0;
+}
 
 static int timer_next(int rem, int strobe) { return (strobe && rem > 0) ? rem - 1 : rem; }
 
@@ -462,9 +473,25 @@ static void apb_write(rbl_psm_model *m, mstate *s, int addr, uint32_t data, int 
 /* ---------------------------------------------------------------------- */
 /* Negotiation: hand-over of a new request from the engine */
 
-static void hand_over(mstate *s, int type) {
+static void hand_over_now(mstate *s, int type);
+
+/*
+ * A request already on the port stays there until the PLOAM engine takes it,
+ * as every valid/ready source must hold its payload. A new request meanwhile
+ * waits behind it and acts once it has gone in flight.
+ */
+static void hand_over(mstate *s, int type, int presenting) {
   s->last_ack = NO_TYPE;
   s->handover_cycle = s->cycle;
+  if (presenting && s->pending && !s->inflight) {
+    s->next_valid = 1;
+    s->next_type = type;
+    return;
+  }
+  hand_over_now(s, type);
+}
+
+static void hand_over_now(mstate *s, int type) {
   if (s->inflight && s->inflight_type != type) {
     /* a transfer at this same edge may or may not have gone out first */
     if (s->transfer_cycle == s->cycle)
@@ -610,6 +637,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
           s->resend_due = 0;
           s->pending = 0;
           s->pending_type = NO_TYPE;
+          s->next_valid = 0;
           last_ack = NO_TYPE;
           break;
       }
@@ -788,6 +816,10 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
       s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
       s->pending = 0;
       s->pending_type = NO_TYPE;
+      if (s->next_valid) {
+        s->next_valid = 0;
+        hand_over_now(s, s->next_type);
+      }
     } else if (s->pending && type == s->replaced_type && s->cycle - s->replaced_cycle <= 2) {
       /* the old request went out before the design took the new one */
       s->inflight = 1;
@@ -808,7 +840,8 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
     /* anything else is reported by the port check */
   }
 
-  if (hand != NO_TYPE) hand_over(s, hand);
+  if (hand != NO_TYPE)
+    hand_over(s, hand, in[RBL_IN_REQ_VALID] && !(in[RBL_IN_REQ_VALID] && in[RBL_IN_REQ_READY]));
 
   /* lock and estimator bookkeeping */
   if (s->sync_r && s->fs_r) {
@@ -913,6 +946,7 @@ static void walk_start(rbl_psm_model *m, int d, int level, int walk, long long c
   dom_track *t = &m->dom[d];
   t->inflight = 1;
   t->walk = walk;
+  t->foreign = 0;
   t->seq_len = 1;
   t->seq[0] = level;
   t->deadline = cycle + (long long)m->cur.timeout[d];
@@ -962,7 +996,7 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
   int ack_s_prev2 = m->in_count >= 4 ? m->in_hist[(m->in_count - 4) % IN_HIST][RBL_IN_PWR_ACK] : ack_s_prev;
   int demand_h = hint(in_prev, RBL_HINT_DEMAND);
   long long cyc = m->cur.cycle - 1;
-  int d, walk_busy = 0, walk_doubt = 0;
+  int d, walk_busy = 0, walk_doubt = 0, any_inflight = 0;
   int w[MAX_DOMAINS];
   char dn[32];
   int st_prev = in_prev[RBL_IN_STATE];
@@ -1017,14 +1051,33 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
         t->deadline = cyc + (long long)m->cur.timeout[d];
         t->doubt_from = t->deadline - m->opt[RBL_OPT_TIMEOUT_SLACK];
       } else {
-        if (cyc >= t->doubt_from) fault_event(m, d, RBL_CNT_PWR_TIMEOUT, 0);
+        if (cyc >= t->doubt_from && !t->foreign) fault_event(m, d, RBL_CNT_PWR_TIMEOUT, 0);
         t->inflight = 0;
         if (t->walk) m->idle_since = cyc;
       }
     } else if (cyc > t->deadline + m->opt[RBL_OPT_TIMEOUT_SLACK]) {
-      fault_event(m, d, RBL_CNT_PWR_TIMEOUT, 1);
+      if (t->foreign)
+        t->stale = 1;
+      else
+        fault_event(m, d, RBL_CNT_PWR_TIMEOUT, 1);
       t->inflight = 0;
       if (t->walk) m->idle_since = cyc;
+    }
+  }
+
+  /*
+   * An acknowledgment that rises while the request is low is a transition the
+   * PMU started before a reset and finishes now. The safe reading is to wait
+   * for it to come back down, and the design may do so.
+   */
+  for (d = 0; d < n; d++) {
+    dom_track *t = &m->dom[d];
+    int ack = (ack_s_prev >> d) & 1;
+    if (ack == ((req_prev >> d) & 1)) t->stale = 0;
+    if (t->inflight || t->stale) continue;
+    if (!((req_prev >> d) & 1) && ack) {
+      walk_start(m, d, 0, 0, cyc);
+      t->foreign = 1;
     }
   }
 
@@ -1040,6 +1093,7 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
       walk_busy = 1;
       if (cyc >= m->dom[d].doubt_from) walk_doubt = 1;
     }
+    if (m->dom[d].inflight) any_inflight = 1;
   }
 
   /* receiver sync gate on TX */
@@ -1115,17 +1169,19 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
       walk_start(m, d, !cur, 1, cyc);
     }
     m->idle_since = cyc + 1;
-  } else if (!walk_busy) {
-    int need = 0;
-    for (d = 0; d < n; d++) {
-      int cur = (req_prev >> d) & 1;
-      if (m->dom[d].inflight) continue;
-      if (w[d] != 2 && w[d] != cur) need = 1;
-    }
+  } else if (!walk_busy && !any_inflight) {
+    int need = 0, candidate = -1;
+    for (d = n - 1; d >= 0 && candidate < 0; d--)
+      if (((req_prev >> d) & 1) && w[d] == 0) candidate = d;
+    for (d = 0; d < n && candidate < 0; d++)
+      if (!((req_prev >> d) & 1) && w[d] == 1) candidate = d;
+    if (candidate >= 0 && !m->dom[candidate].inflight) need = 1;
     if (!need) {
       m->idle_since = cyc + 1;
     } else if (cyc - m->idle_since >= 1 + m->opt[RBL_OPT_SEQ_SLACK]) {
-      model_fail(m, "power request walk stalled (idle since %lld, now %lld)", "", m->idle_since, cyc);
+      char d[64];
+      snprintf(d, sizeof d, "requests 0x%x, acks 0x%x", req_prev, ack_s_prev);
+      model_fail(m, "power request walk stalled with %s (idle since %lld, now %lld)", d, m->idle_since, cyc);
     }
   }
 }
