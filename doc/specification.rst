@@ -490,7 +490,7 @@ The scheduler works on the head record. Its turn-on time is start minus
 plus size) the scheduler raises transmitter demand. The warm-up register must be
 programmed to cover the worst-case remaining power-down plus the power-up of
 the transmit path, the acknowledgment synchronizer, and the block's fixed
-latency of 4 cycles from acceptance to ``o_pwr_req``. A record accepted after
+latency of 3 cycles from acceptance to ``o_pwr_req``. A record accepted after
 its turn-on time with a lead of at least the warm-up raises demand at once.
 
 Each record gets exactly one outcome. It is served when the transmitter is
@@ -500,7 +500,8 @@ latest, with its tag and one reason:
 ==========  ==============================================================
 Reason      When
 ==========  ==============================================================
-order       its start is before the end of the record accepted before it
+order       its start is before the end of the record accepted before it,
+            or before the end of the last record that entered the queue
 past        its start is not after its acceptance
 lead        its lead is below the warm-up and the transmitter is not
             acknowledged at acceptance
@@ -513,6 +514,43 @@ Every grant whose lead is at least the warm-up has the transmitter acknowledged
 by its start, and by start minus guard when the lead allows. After a burst ends,
 demand drops when the next record's turn-on time is more than ``GAP`` cycles
 away, or when none is queued.
+
+The rules below fix the scheduler to the cycle.
+
+* A record passes one check stage after acceptance, where the order, past and
+  lead rules are applied against the local time of the acceptance cycle and
+  the turn-on time is formed. ``GUARD`` and ``WARMUP`` are taken per record
+  at acceptance, and ``GAP`` is read continuously. A register write takes
+  effect 2 to 3 cycles later.
+* The outcome is decided from the transmitter acknowledgment, the state's
+  transmit permission and receiver sync in the cycle whose local time is start
+  minus 1. The served event or the miss report appears in the start cycle.
+  The reason is state if transmission is not allowed, else sync if sync is low,
+  else late.
+* For a record accepted after its turn-on time, demand rises 2 cycles after
+  acceptance and ``o_pwr_req`` can follow one cycle later. Otherwise demand and
+  burst rise in the turn-on cycle and last until end minus 1 (start minus 1 for
+  a missed record). Demand is gated by the state's transmit permission.
+* Misses found at acceptance are reported 2 cycles after acceptance at the
+  earliest, in acceptance order. One report leaves per cycle, and a miss at a
+  record's start takes precedence, so an acceptance miss waits at most
+  ``GRANT_DEPTH`` - 1 cycles.
+* A record occupies the queue from the cycle after acceptance until its
+  decision. Exactly ``GRANT_DEPTH`` future records are taken before ready
+  drops. Ready can fall for one cycle while the check stage holds a record that
+  turns out to be a miss.
+* The hold output to the engine also covers the cycle in which a record is
+  accepted, so a record accepted as the engine decides to sleep still holds it
+  awake.
+* Stored record ends more than 2^30 cycles old are forgotten, so the modular
+  comparisons stay valid after a long time without grants.
+
+A few reports cannot be made by the start, because one report leaves per
+cycle and the outcome is decided at start minus 1: a record whose start is
+already past, a record with a lead of 1, a record with the same start as a
+preceding record of size 0, and an acceptance miss displaced by a run of
+misses at consecutive starts. Each is still reported, at most a few cycles
+late.
 
 Burst-in-progress is high while a record that is not reported missed lies
 between its turn-on time and its end. The engine holds every low-power entry
