@@ -166,7 +166,7 @@ module rbl_psm_estimator
   logic [TICKS_W-1:0] fold_magnitude;
   logic [FOLD_W-1:0] rate_int;
   logic [FRAC_WIDTH-1:0] rate_frac;
-  logic fold_ok;
+  logic rate_ok;
   logic ratio_issue;
   logic [FRAC_WIDTH-1:0] ratio_issue_low;
   logic [RATIO_HIGH_W-1:0] ratio_issue_high;
@@ -327,24 +327,24 @@ module rbl_psm_estimator
   assign fold_big = div_remainder >= HALF_FRAME;
   assign fold_magnitude = fold_big ? DIV_FRAME - div_remainder : div_remainder;
 
-  // Interval errors above the outlier threshold are not spread into the ratio
-  assign fold_ok = fold_magnitude <= TICKS_W'(i_cfg.outlier_thresh);
+  // Rate correction, skipped above the outlier threshold per tick
   assign rate_int = div_quotient[DIV_W-1:FRAC_WIDTH];
   assign rate_frac = div_quotient[FRAC_WIDTH-1:0];
+  assign rate_ok = rate_int < i_cfg.outlier_thresh
+      || (rate_int == i_cfg.outlier_thresh && rate_frac == '0);
 
   // Serial unit and ratio adder requests
   assign accept = state_r == SEQ_CLASSIFY && !reload_mode_r && !over_thresh;
   assign mul_start = !abort && (accept || (state_r == SEQ_MUL_KP && mul_done));
   assign mul_gain = state_r == SEQ_MUL_KP ? i_cfg.ki : i_cfg.kp;
 
-  assign div_start = !abort && (state_r == SEQ_GRID_MAG || (state_r == SEQ_GRID_DIV && div_done
-      && fold_ok));
+  assign div_start = !abort && (state_r == SEQ_GRID_MAG || (state_r == SEQ_GRID_DIV && div_done));
   assign div_dividend = state_r == SEQ_GRID_DIV ? {FOLD_W'(fold_magnitude), {FRAC_WIDTH{1'b0}}}
       : DIV_W'(grid_magnitude);
   assign div_divisor = state_r == SEQ_GRID_DIV ? corr_ticks_r : DIV_FRAME;
 
   assign ratio_issue = !abort && ((state_r == SEQ_MUL_KI && mul_done)
-      || (state_r == SEQ_RATE_DIV && div_done));
+      || (state_r == SEQ_RATE_DIV && div_done && rate_ok));
 
   always_comb begin
     if (state_r == SEQ_RATE_DIV) begin
@@ -467,7 +467,7 @@ module rbl_psm_estimator
 
           SEQ_GRID_DIV: begin
             if (div_done) begin
-              state_r <= fold_ok ? SEQ_RATE_DIV : SEQ_DRAIN;
+              state_r <= SEQ_RATE_DIV;
             end
           end
 
