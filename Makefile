@@ -3,7 +3,7 @@ SHELL := /bin/bash
 BUILDS := min default max
 OUT := build
 JOBS ?= $(shell nproc)
-SIM ?= verilator
+SIM ?= poppy
 
 include tools/tools.mk
 

@@ -111,7 +111,7 @@ def main():
         elapsed = time.time() - start
         text = open(log_path, errors="replace").read()
         passed = re.search(rf"^RESULT PASS {re.escape(test)}\b", text, re.M) is not None
-        failed = re.search(r"^RESULT FAIL|%Error|Assertion failed|\$fatal|FATAL", text, re.M)
+        failed = re.search(r"^RESULT FAIL|%Error|^ERROR|Assertion failed|\$fatal|FATAL", text, re.M)
         metrics = re.findall(r"^METRIC .*$", text, re.M)
         if code != 0 or failed or not passed:
             reason = (failed.group(0) if failed else f"exit {code}, no PASS line")
