@@ -366,9 +366,27 @@ phase error e of the latest tick, the stamp minus its prediction, in cycles.
 At the first in-sync frame strobe after a receiver-off interval or a loss of
 sync, the estimator measures e, then reloads the prediction from the latest
 stamp with nothing counted. After a receiver-off interval it also corrects the
-ratio by e divided by the ticks since the last in-sync update, so that wander
-accumulated over many sleeps is removed (the division is serial). A
-correction larger than the outlier threshold per tick is not applied.
+ratio, so that wander accumulated over many sleeps is removed. The correction
+is the interval error divided by the ticks N since the last in-sync strobe the
+estimator took. The interval error is e less the local time between those two
+strobes, reduced modulo 77,760 into the range -38,880 to +38,880. Because
+whole frames lie between two in-sync strobes, the main clock's drift while the
+receiver was off drops out, and only the error of the ratio remains. Both
+divisions are serial. No correction is made when no strobe was taken since
+reset, a freeze or a load, when N is 0 or saturated, or when the correction
+exceeds ``EST_OUTLIER.THRESH`` cycles per tick.
+
+The estimator's cycle-level rules are these. The error e is rounded half up,
+and ``EST_ERR`` shows it 2 cycles after the strobe. The outlier and lock
+decision follows 4 cycles after the strobe and the ratio changes 39 cycles
+after it (the wake correction about 106 cycles after it). A tick less than 2
+cycles before a strobe counts as after it. Strobes are ignored until the first
+tick after reset and while an update is running. A rejection or a reload
+restarts the lock run, and an accepted update or a reload restarts the outlier
+run. A run setting of 0 acts as 1. A loaded ratio is truncated to
+``FRAC_WIDTH`` fraction bits, and the prediction restarts at the next in-sync
+strobe. The ratio saturates at 0 and at its largest value. Ticks keep
+advancing the prediction while the estimator is frozen.
 
 The lock flag sets after ``EST_LOCK.RUN`` accepted updates in a row with |e| at
 most ``EST_LOCK.BOUND``. It clears on reset, on a timebase fault, on an outlier
