@@ -6,10 +6,10 @@
 // sleep oscillator's law, turned into main cycles under the main clock's law
 // (OLT-traceable, or off by some ppm while the CDR is down), plus the two
 // synchronizer cycles. One clock of the estimator is one main cycle of local
-// time. In compressed stretches (receiver-off intervals and the gaps between
-// events there) we skip the idle cycles between events, which the estimator
-// cannot see because it only reads stamps, and we always leave it a window of
-// real cycles after each in-sync frame strobe for its serial arithmetic.
+// time. Inside a receiver-off interval we skip idle cycles between events to
+// keep 200 ms intervals short, always a whole number of frames in all, so
+// the local time the estimator counts between two strobes stays right modulo
+// 77,760, which is all its wake correction uses.
 module rbl_psm_estimator_tb
   import rbl_psm_pkg::*;
   import rbl_psm_drift_pkg::*;
@@ -88,8 +88,7 @@ module rbl_psm_estimator_tb
   longint                next_stamp;
   longint                next_frame;
   longint                next_frame_cycle;
-  longint                hold_until = 0;
-  bit                    compress = 1'b0;
+  longint                skip_budget = 0;
   bit                    running = 1'b0;
   event                  cycle_done;
   event                  strobe_next;
@@ -144,12 +143,16 @@ module rbl_psm_estimator_tb
     tick_valid = 1'b0;
     frame_sync = 1'b0;
     if (running) begin
-      longint target;
-      target = (next_stamp < next_frame_cycle) ? next_stamp : next_frame_cycle;
-      // A skip stops one cycle short of the event, so every event has an
-      // idle cycle before it as in real time
-      if (compress && vcycle + 1 >= hold_until && target - 1 > vcycle + 1) vcycle = target - 1;
-      else vcycle++;
+      vcycle++;
+      if (skip_budget > 0) begin
+        longint jump;
+        jump = ((next_stamp < next_frame_cycle) ? next_stamp : next_frame_cycle) - 16 - vcycle;
+        if (jump > skip_budget) jump = skip_budget;
+        if (jump > 0) begin
+          vcycle += jump;
+          skip_budget -= jump;
+        end
+      end
       rx_off  = rx_off_ctl;
       rx_sync = rx_sync_ctl;
       if (vcycle == next_stamp) begin
@@ -165,7 +168,6 @@ module rbl_psm_estimator_tb
         frame_sync = 1'b1;
         if (rx_sync_ctl) begin
           insync_strobes++;
-          hold_until = vcycle + SERIAL_WINDOW;
           ->strobe_seen;
         end
         next_frame++;
@@ -206,7 +208,7 @@ module rbl_psm_estimator_tb
   endtask
 
   task automatic wait_cycle(input longint goal);
-    if (!compress && goal > vcycle + 2) repeat (goal - vcycle - 1) @(negedge clk);
+    if (skip_budget == 0 && goal > vcycle + 2) repeat (goal - vcycle - 1) @(negedge clk);
     while (vcycle < goal) @(cycle_done);
   endtask
 
@@ -254,13 +256,14 @@ module rbl_psm_estimator_tb
     start_ps = true_now();
     rx_off_ctl = 1'b1;
     rx_sync_ctl = 1'b0;
-    compress = 1'b1;
     set_main_error(main_ppm);
     end_cycle = longint'($ceil(rbl_drift_main_cycles(start_ps + duration_ps)));
+    if (end_cycle - vcycle > 4 * FRAME_CYCLES)
+      skip_budget = (end_cycle - vcycle - 4 * FRAME_CYCLES) / FRAME_CYCLES * FRAME_CYCLES;
     wait_cycle(end_cycle);
+    if (skip_budget != 0) fail("skip budget left at the end of an interval");
     rx_off_ctl = 1'b0;
     set_main_error(0.0);
-    hold_until = vcycle + 64;
     wait_cycle(vcycle + lock_cycles);
     rx_sync_ctl = 1'b1;
   endtask
@@ -315,30 +318,42 @@ module rbl_psm_estimator_tb
     real main_errors[6] = '{100.0, -100.0, 50.0, -37.0, 12.0, -100.0};
     start_locked(rng.uniform(-150.0, 150.0), 0.0);
     for (int sleep = 0; sleep < 6; sleep++) begin
-      logic [RATIO_FW-1:0] held_ratio;
+      real    ppm_before;
+      real    ppm_after;
+      real    moved;
       longint wake_error;
       wait_before_strobe();
       cycles(SERIAL_WINDOW / 2);
-      held_ratio = ratio;
+      ppm_before = ratio_ppm();
       receiver_off(SLEEP_200MS_PS, main_errors[sleep], CDR_LOCK_CYCLES);
       wake_error = longint'(main_errors[sleep] * 1.0e-6 * SLEEP_200MS_PS / MAIN_PERIOD_PS);
       wait_strobes(1);
       cycles(SERIAL_WINDOW);
-      compress = 1'b0;
-      if (ratio !== held_ratio)
+      // The wake correction may remove the ratio's own error, never add the
+      // main clock's
+      ppm_after = ratio_ppm();
+      moved = ppm_after - ppm_before;
+      $display(
+          "sleep %0d: main error %.0f ppm (about %0d cycles), estimator error %0d, ratio %.3f ppm before, %.3f after the wake",
+          sleep, main_errors[sleep], wake_error, $signed(err), ppm_before, ppm_after);
+      if (abs_real(
+              moved
+          ) > abs_real(
+              ppm_before
+          ) + 0.3 || abs_real(
+              ppm_after
+          ) > ((abs_real(
+              ppm_before
+          ) > 0.3) ? abs_real(
+              ppm_before
+          ) : 0.3))
         fail($sformatf(
              "ratio moved by %.3f ppm at the wake after %.0f ppm of main-clock error",
-             (rbl_drift_fixed_to_cycles(
-                 longint'(ratio), FRAC_WIDTH
-             ) - rbl_drift_fixed_to_cycles(
-                 longint'(held_ratio), FRAC_WIDTH
-             )) / NOMINAL_RATIO * 1.0e6,
+             moved,
              main_errors[sleep]
              ));
       if (lock !== 1'b1) fail("lock lost at a wake");
       wait_strobes(8);
-      $display("sleep %0d: main error %.0f ppm (about %0d cycles), ratio %.3f ppm after 8 frames",
-               sleep, main_errors[sleep], wake_error, ratio_ppm());
       if (abs_real(ratio_ppm()) > SETTLE_TARGET_PPM)
         fail($sformatf("ratio %.3f ppm off 8 frames after a wake", ratio_ppm()));
     end
@@ -579,7 +594,6 @@ module rbl_psm_estimator_tb
       wait_strobes(1);
       cycles(1);
     end
-    compress = 1'b0;
     $display("METRIC %s intervals %0d", test_name, sleeps);
     $display("METRIC %s simulated_s %.2f", test_name, true_now() / 1.0e12);
     $display("METRIC %s worst_ratio_ppm %.3f", test_name, abs_real(worst_ppm));
