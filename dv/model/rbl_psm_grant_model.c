@@ -1,0 +1,823 @@
+/* Reference model of grant scheduling */
+#include "rbl_psm_grant_model.h"
+
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/*
+ * Cycles of doubt. The design registers the state, receiver sync and the
+ * synchronized acknowledgment, so a condition the specification ties to one
+ * cycle is taken as certain only when it holds DECIDE cycles either side.
+ */
+#define DECIDE 3
+#define ACCEPT_REPORT 8   /* a miss decided at acceptance, at the earliest this late */
+#define START_REPORT 4    /* a miss decided at the start */
+#define QUEUE_SLACK 8     /* a record may leave the queue this long after its outcome */
+#define FLAG_SLACK 8      /* demand, burst and queued may lag their rule by this much */
+#define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
+#define GUARD_SLACK 2     /* acknowledgment by start minus guard, give or take the synchronizer */
+#define HIST 128
+#define MISS_RING 64
+#define PENDING_MAX 64
+
+/* Engine states, as on o_state */
+enum {
+  ST_DOZE_AWARE = 2,
+  ST_DOZE = 3,
+  ST_SLEEP_AWARE = 4,
+  ST_ASLEEP = 5,
+  ST_WATCH_AWARE = 7,
+  ST_WATCH_OFF = 8,
+  ST_WATCH_ON = 9
+};
+
+/* Registers the model follows */
+#define ADDR_GUARD 0x040
+#define ADDR_WARMUP 0x044
+#define ADDR_GAP 0x048
+#define RST_GUARD 64u
+#define RST_WARMUP 31200u
+#define RST_GAP 62208u
+
+/* Decision on the lead rule */
+enum { LEAD_NO = 0, LEAD_YES = 1, LEAD_DOUBT = 2, LEAD_WAIT = 3 };
+
+typedef struct {
+  unsigned tag;
+  uint32_t start;
+  uint32_t size;
+  int32_t lead;
+  uint32_t warmup;
+  uint32_t guard;
+  long long accept_step;
+  long long start_step;
+  long long end_step;
+  long long turn_on_step;
+  long long on_step; /* demand and burst from here: turn-on, or acceptance when later */
+
+  int order_or_past; /* -1, RBL_GM_ORDER or RBL_GM_PAST */
+  int lead_state;
+  int allowed_at_accept;
+  int sync_broken;
+
+  unsigned expect; /* one bit per outcome */
+  int decided;
+  long long deadline;
+
+  int miss_seen;
+  int miss_reason;
+  long long miss_step;
+
+  int resolved;
+  int outcome;
+  int reachable;
+  int tx_port_at_start;
+  int guard_ok;
+  int ended;
+  long long tx_drop_step;
+} record_t;
+
+typedef struct {
+  int allowed;
+  int sync;
+  int acked;
+  int tx_req;
+  int state;
+} hist_t;
+
+typedef struct {
+  long long first;
+  long long last;
+  int demand;
+  int burst;
+} status_check_t;
+
+typedef struct {
+  long long step;
+  int receiver_off;
+  int state;
+} entry_check_t;
+
+typedef struct {
+  int depth;
+  int tx_domains;
+  long long now;
+  int in_reset;
+  long long reset_exit;
+
+  uint32_t guard;
+  uint32_t warmup;
+  uint32_t gap;
+
+  record_t *rec;
+  int nrec;
+  int caprec;
+
+  int has_prev;
+  uint32_t prev_end;
+
+  hist_t hist[HIST];
+  long long miss_ring[MISS_RING];
+  int miss_head;
+
+  status_check_t status[PENDING_MAX];
+  int nstatus;
+  entry_check_t entry[PENDING_MAX];
+  int nentry;
+  int faults;
+
+  /* newest record of each tag, kept after the record itself is purged */
+  signed char tag_outcome[65536];
+  long long tag_accept[65536];
+  int tag_lead[65536];
+
+  int stat[RBL_GM_NUM_STATS];
+  char message[768];
+  char first_unserved[256];
+  char lookup[64];
+} model_t;
+
+static const char *outcome_name[] = {"order", "past", "lead", "state", "late", "sync", "served", "pending"};
+
+static int fail(model_t *m, const char *fmt, ...) {
+  va_list args;
+  int used;
+  used = snprintf(m->message, sizeof m->message, "step %lld: ", m->now);
+  va_start(args, fmt);
+  vsnprintf(m->message + used, sizeof m->message - (size_t)used, fmt, args);
+  va_end(args);
+  return 1;
+}
+
+static void outcome_list(unsigned set, char *out, size_t size) {
+  int i;
+  out[0] = '\0';
+  for (i = 0; i < RBL_GM_NUM_OUTCOMES; i++) {
+    if (!(set & (1u << i))) continue;
+    if (out[0]) strncat(out, " or ", size - strlen(out) - 1);
+    strncat(out, outcome_name[i], size - strlen(out) - 1);
+  }
+}
+
+static const hist_t *hist_at(const model_t *m, long long step) {
+  return &m->hist[(unsigned long long)step % HIST];
+}
+
+static int allowed_in(int state) { return state != ST_ASLEEP && state != ST_WATCH_OFF; }
+
+/* Values a history field takes over steps a..b: bit 0 for seen low, bit 1 for seen high */
+static int seen_over(const model_t *m, long long a, long long b, int field) {
+  int seen = 0;
+  long long s;
+  if (a < 0) a = 0;
+  for (s = a; s <= b; s++) {
+    const hist_t *h = hist_at(m, s);
+    int v = field == 0 ? h->allowed : field == 1 ? h->sync : h->acked;
+    seen |= v ? 2 : 1;
+  }
+  return seen;
+}
+
+enum { F_ALLOWED = 0, F_SYNC = 1, F_ACKED = 2 };
+
+/* ------------------------------------------------------------------------ */
+/* Records */
+
+static record_t *record_add(model_t *m) {
+  record_t *r;
+  if (m->nrec == m->caprec) {
+    m->caprec = m->caprec ? 2 * m->caprec : 64;
+    m->rec = (record_t *)realloc(m->rec, (size_t)m->caprec * sizeof(record_t));
+  }
+  r = &m->rec[m->nrec++];
+  memset(r, 0, sizeof *r);
+  return r;
+}
+
+static int acceptance_miss(const record_t *r) { return r->order_or_past >= 0 || r->lead_state == LEAD_YES; }
+static int schedule_doubt(const record_t *r) { return r->lead_state == LEAD_DOUBT || r->lead_state == LEAD_WAIT; }
+
+static long long reason_deadline(const record_t *r, int reason) {
+  long long early;
+  if (reason <= RBL_GM_LEAD) {
+    early = r->accept_step + ACCEPT_REPORT;
+    return r->start_step > early ? r->start_step : early;
+  }
+  return r->start_step + START_REPORT;
+}
+
+static void set_deadline(record_t *r) {
+  int i;
+  r->deadline = -1;
+  for (i = 0; i < RBL_GM_SERVED; i++) {
+    if (r->expect & (1u << i)) {
+      long long d = reason_deadline(r, i);
+      if (d > r->deadline) r->deadline = d;
+    }
+  }
+}
+
+static void describe(const record_t *r, char *out, size_t size) {
+  snprintf(out, size, "tag 0x%04x (start 0x%08x, size %u, lead %d, accepted at step %lld, start step %lld)", r->tag,
+           r->start, r->size, r->lead, r->accept_step, r->start_step);
+}
+
+static int misses_since(const model_t *m, long long from) {
+  int i, count = 0;
+  for (i = 0; i < MISS_RING; i++)
+    if (m->miss_ring[i] > from && m->miss_ring[i] <= m->now) count++;
+  return count;
+}
+
+static int resolve(model_t *m, record_t *r, int outcome) {
+  char text[160];
+  r->resolved = 1;
+  r->outcome = outcome;
+  if (m->tag_accept[r->tag] == r->accept_step) m->tag_outcome[r->tag] = (signed char)outcome;
+  if (outcome == RBL_GM_SERVED) m->stat[RBL_GM_ST_SERVED]++;
+  if (r->reachable) {
+    m->stat[RBL_GM_ST_REACHABLE]++;
+    if (outcome != RBL_GM_SERVED || !r->tx_port_at_start) {
+      m->stat[RBL_GM_ST_REACH_NOT_SERVED]++;
+      if (outcome != RBL_GM_SERVED) m->stat[RBL_GM_ST_REACH_MISS]++;
+      if (!r->tx_port_at_start) m->stat[RBL_GM_ST_REACH_PORT_OFF]++;
+      if (!m->first_unserved[0]) {
+        describe(r, text, sizeof text);
+        snprintf(m->first_unserved, sizeof m->first_unserved, "%s: outcome %s, transmitter %s at the ports at start",
+                 text, outcome_name[outcome], r->tx_port_at_start ? "on" : "off");
+      }
+    }
+    if (r->lead >= 0 && (uint32_t)r->lead >= r->warmup + r->guard) {
+      m->stat[RBL_GM_ST_GUARD_CHECKED]++;
+      if (!r->guard_ok) m->stat[RBL_GM_ST_GUARD_MISSED]++;
+    }
+  }
+  if (outcome == RBL_GM_SERVED && r->ended && r->tx_drop_step >= 0) {
+    describe(r, text, sizeof text);
+    return fail(m, "%s was served, but a TX request fell at step %lld inside the burst", text, r->tx_drop_step);
+  }
+  return 0;
+}
+
+/* The expectation is final: check a miss already seen against it */
+static int settle(model_t *m, record_t *r) {
+  char text[160], set[64];
+  set_deadline(r);
+  r->decided = 1;
+  if (!r->miss_seen) return 0;
+  if (!(r->expect & (1u << r->miss_reason))) {
+    describe(r, text, sizeof text);
+    outcome_list(r->expect, set, sizeof set);
+    return fail(m, "%s reported missed for %s at step %lld, the specification gives %s", text,
+                outcome_name[r->miss_reason], r->miss_step, set);
+  }
+  return resolve(m, r, r->miss_reason);
+}
+
+/* Outcome at the start from the state, receiver sync and acknowledgment around it */
+static unsigned start_outcomes(const model_t *m, const record_t *r) {
+  unsigned set = 0;
+  int allowed = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_ALLOWED);
+  int sync = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_SYNC);
+  int acked = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_ACKED);
+  int a, s, k;
+  for (a = 0; a < 2; a++) {
+    if (!(allowed & (1 << a))) continue;
+    for (s = 0; s < 2; s++) {
+      if (!(sync & (1 << s))) continue;
+      for (k = 0; k < 2; k++) {
+        if (!(acked & (1 << k))) continue;
+        set |= 1u << (!a ? RBL_GM_STATE : !s ? RBL_GM_SYNC : !k ? RBL_GM_LATE : RBL_GM_SERVED);
+      }
+    }
+  }
+  return set;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Demand, burst-in-progress and queued, exactly as the rules give them, with
+ * RBL_GM_XX where a record's own outcome is still in doubt */
+
+static int merge(int a, int b) {
+  if (a == RBL_GM_X1 || b == RBL_GM_X1) return RBL_GM_X1;
+  if (a == RBL_GM_XX || b == RBL_GM_XX) return RBL_GM_XX;
+  return RBL_GM_X0;
+}
+
+static int demand_exact(const model_t *m, long long t) {
+  int v = RBL_GM_X0, i;
+  const record_t *p = NULL;
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    int doubt, here;
+    if (r->accept_step >= t) break;
+    if (acceptance_miss(r)) continue;
+    doubt = schedule_doubt(r);
+    here = doubt ? RBL_GM_XX : RBL_GM_X1;
+
+    /* its own span; after a miss at the start the design may stop early */
+    if (t >= r->on_step && t < r->end_step) {
+      if (r->miss_seen && t >= r->miss_step)
+        v = merge(v, RBL_GM_XX);
+      else
+        v = merge(v, here);
+    }
+
+    /* the gap from the previous burst's end, when this one was queued by then */
+    if (p && t >= p->end_step && t < r->on_step && r->accept_step <= p->end_step + 2) {
+      long long away = r->turn_on_step - p->end_step;
+      int near = r->accept_step >= p->end_step - 2 || (away >= (long long)m->gap - 2 && away <= (long long)m->gap + 2);
+      int bridge;
+      if (near || doubt || schedule_doubt(p) || p->miss_seen)
+        bridge = RBL_GM_XX;
+      else
+        bridge = away <= (long long)m->gap ? RBL_GM_X1 : RBL_GM_X0;
+      v = merge(v, bridge);
+    }
+    p = r;
+  }
+  return v;
+}
+
+static int burst_exact(const model_t *m, long long t) {
+  int v = RBL_GM_X0, i;
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    if (r->accept_step >= t) break;
+    if (r->miss_seen && t > r->miss_step) continue;
+    if (t < r->on_step || t >= r->end_step) continue;
+    v = merge(v, (acceptance_miss(r) || schedule_doubt(r)) ? RBL_GM_XX : RBL_GM_X1);
+  }
+  return v;
+}
+
+static int queued_exact(const model_t *m, long long t) {
+  int v = RBL_GM_X0, i;
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    if (r->accept_step >= t) break;
+    if (r->miss_seen && t > r->miss_step) continue;
+    if (acceptance_miss(r) || schedule_doubt(r)) {
+      v = merge(v, RBL_GM_XX);
+    } else if (t < r->start_step) {
+      v = merge(v, RBL_GM_X1);
+    } else if (t < r->end_step) {
+      v = merge(v, RBL_GM_XX); /* may leave the queue at its start */
+    }
+  }
+  return v;
+}
+
+typedef int (*flag_fn)(const model_t *, long long);
+
+/* A flag is known over a..b only if the rule gives one value throughout */
+static int known_over(const model_t *m, flag_fn fn, long long a, long long b) {
+  int first = fn(m, a);
+  long long t;
+  if (first == RBL_GM_XX) return RBL_GM_XX;
+  for (t = a + 1; t <= b; t++)
+    if (fn(m, t) != first) return RBL_GM_XX;
+  return first;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Per-step checks */
+
+static int check_deadlines(model_t *m) {
+  int i;
+  char text[160], set[64];
+  for (i = 0; i < m->nrec; i++) {
+    record_t *r = &m->rec[i];
+    if (!r->decided || r->resolved || r->miss_seen) continue;
+    if (r->deadline < 0) {
+      if (resolve(m, r, RBL_GM_SERVED)) return 1;
+      continue;
+    }
+    if (m->now <= r->deadline + misses_since(m, r->deadline - 32)) continue;
+    if (r->expect & (1u << RBL_GM_SERVED)) {
+      if (resolve(m, r, RBL_GM_SERVED)) return 1;
+      continue;
+    }
+    describe(r, text, sizeof text);
+    outcome_list(r->expect, set, sizeof set);
+    return fail(m, "%s: no miss report by step %lld, the specification gives %s", text, r->deadline, set);
+  }
+  return 0;
+}
+
+static int on_miss(model_t *m, unsigned tag, int reason) {
+  int i;
+  record_t *r = NULL;
+  char text[160], set[64];
+  if (reason < 0 || reason > RBL_GM_SYNC) return fail(m, "miss report with reason %d, which is not defined", reason);
+  for (i = 0; i < m->nrec; i++) {
+    if (m->rec[i].tag == tag && !m->rec[i].miss_seen) {
+      r = &m->rec[i];
+      break;
+    }
+  }
+  m->miss_ring[m->miss_head] = m->now;
+  m->miss_head = (m->miss_head + 1) % MISS_RING;
+  m->stat[RBL_GM_ST_MISSED]++;
+  m->stat[RBL_GM_ST_MISS_BASE + reason]++;
+  if (!r) return fail(m, "miss report (%s) for tag 0x%04x, which has no open record", outcome_name[reason], tag);
+  describe(r, text, sizeof text);
+  if (r->resolved)
+    return fail(m, "%s reported missed (%s) after it was taken as served at its deadline", text, outcome_name[reason]);
+  r->miss_seen = 1;
+  r->miss_reason = reason;
+  r->miss_step = m->now;
+  if (!r->decided) return 0;
+  if (!(r->expect & (1u << reason))) {
+    outcome_list(r->expect, set, sizeof set);
+    return fail(m, "%s reported missed for %s, the specification gives %s", text, outcome_name[reason], set);
+  }
+  if (r->deadline >= 0 && m->now > r->deadline + misses_since(m, r->deadline - 32))
+    return fail(m, "%s reported missed (%s) after its deadline, step %lld", text, outcome_name[reason], r->deadline);
+  return resolve(m, r, reason);
+}
+
+static void on_accept(model_t *m, const int *in) {
+  record_t *r = record_add(m);
+  uint32_t start = (uint32_t)in[RBL_GM_IN_START];
+  uint32_t local = (uint32_t)in[RBL_GM_IN_LOCAL_TIME];
+  r->tag = (unsigned)in[RBL_GM_IN_TAG] & 0xFFFFu;
+  r->start = start;
+  r->size = (uint32_t)in[RBL_GM_IN_SIZE] & 0x1FFFFu;
+  r->lead = (int32_t)(start - local);
+  r->warmup = m->warmup;
+  r->guard = m->guard;
+  r->accept_step = m->now;
+  r->start_step = m->now + r->lead;
+  r->end_step = r->start_step + r->size;
+  r->turn_on_step = r->start_step - (long long)m->guard - (long long)m->warmup;
+  r->on_step = r->turn_on_step > m->now ? r->turn_on_step : m->now + 1;
+  r->tx_drop_step = -1;
+  r->miss_reason = -1;
+
+  /* order, then past, then lead */
+  r->order_or_past = -1;
+  if (m->has_prev && (int32_t)(start - m->prev_end) < 0)
+    r->order_or_past = RBL_GM_ORDER;
+  else if (r->lead <= 0)
+    r->order_or_past = RBL_GM_PAST;
+  r->lead_state = (r->order_or_past < 0 && (uint32_t)r->lead < m->warmup) ? LEAD_WAIT : LEAD_NO;
+  m->has_prev = 1;
+  m->prev_end = start + r->size;
+  m->tag_outcome[r->tag] = RBL_GM_PENDING;
+  m->tag_accept[r->tag] = r->accept_step;
+  m->tag_lead[r->tag] = r->lead;
+  m->stat[RBL_GM_ST_ACCEPTED]++;
+
+  if (r->order_or_past >= 0) {
+    r->expect = 1u << r->order_or_past;
+    set_deadline(r);
+    r->decided = 1;
+  }
+}
+
+/* Work on one record at this step */
+static int record_step(model_t *m, record_t *r) {
+  long long n = m->now;
+  const hist_t *h = hist_at(m, n);
+
+  if (n > r->accept_step + DECIDE && n <= r->start_step + DECIDE && !h->sync) r->sync_broken = 1;
+
+  /* acceptance window closed */
+  if (n == r->accept_step + DECIDE) {
+    int acked = seen_over(m, r->accept_step - DECIDE, n, F_ACKED);
+    r->allowed_at_accept = seen_over(m, r->accept_step - DECIDE, n, F_ALLOWED) == 2;
+    if (seen_over(m, r->accept_step - DECIDE, n, F_SYNC) != 2) r->sync_broken = 1;
+    if (r->lead_state == LEAD_WAIT) {
+      r->lead_state = acked == 1 ? LEAD_YES : acked == 2 ? LEAD_NO : LEAD_DOUBT;
+      if (r->lead_state == LEAD_YES) {
+        r->expect = 1u << RBL_GM_LEAD;
+        if (settle(m, r)) return 1;
+      }
+    }
+  }
+
+  /* the transmitter by start minus guard */
+  if (n == r->start_step - (long long)r->guard + GUARD_SLACK) r->guard_ok = h->acked;
+
+  /* start window closed */
+  if (!r->decided && n == r->start_step + DECIDE) {
+    r->expect = start_outcomes(m, r);
+    if (r->lead_state == LEAD_DOUBT) r->expect |= 1u << RBL_GM_LEAD;
+    r->reachable = !m->faults && r->order_or_past < 0 && r->lead >= 0 && (uint32_t)r->lead >= r->warmup &&
+                   r->allowed_at_accept && !r->sync_broken;
+    if (settle(m, r)) return 1;
+  }
+
+  /* the burst itself: TX requests stay up while the receiver is in sync */
+  if (n > r->start_step + DECIDE && n < r->end_step && r->tx_drop_step < 0) {
+    if (seen_over(m, n - DECIDE, n, F_SYNC) == 2 && h->tx_req < m->tx_domains) r->tx_drop_step = n;
+  }
+  if (n == r->end_step) {
+    char text[160];
+    r->ended = 1;
+    if (r->resolved && r->outcome == RBL_GM_SERVED && r->tx_drop_step >= 0) {
+      describe(r, text, sizeof text);
+      return fail(m, "%s was served, but a TX request fell at step %lld inside the burst", text, r->tx_drop_step);
+    }
+  }
+  return 0;
+}
+
+static int check_ready(model_t *m, int ready) {
+  int i, possible = 0, certain = 0;
+  long long n = m->now;
+  if (m->in_reset || n < m->reset_exit + 3) return 0;
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    if (r->accept_step > n - 1) continue;
+    if (r->miss_seen ? n <= r->miss_step + QUEUE_SLACK
+                     : (!r->resolved || n <= r->end_step + QUEUE_SLACK || n <= r->deadline + QUEUE_SLACK))
+      possible++;
+    if (!acceptance_miss(r) && r->lead_state == LEAD_NO && !r->miss_seen && n < r->start_step - QUEUE_SLACK) certain++;
+  }
+  if (!ready && possible < m->depth)
+    return fail(m, "o_grant_ready low with at most %d of %d records queued", possible, m->depth);
+  if (ready && certain >= m->depth)
+    return fail(m, "o_grant_ready high with %d records queued and a depth of %d", certain, m->depth);
+  return 0;
+}
+
+static int check_entries(model_t *m) {
+  int i, j = 0, bad = 0;
+  for (i = 0; i < m->nentry; i++) {
+    entry_check_t *e = &m->entry[i];
+    long long t = e->step - 1;
+    if (m->now <= e->step + FLAG_SLACK) {
+      m->entry[j++] = *e;
+      continue;
+    }
+    if (!bad && known_over(m, burst_exact, t - FLAG_SLACK, t + FLAG_SLACK) == RBL_GM_X1)
+      bad = fail(m, "low-power entry (state %d) at step %lld during a burst in progress", e->state, e->step);
+    if (!bad && e->receiver_off && known_over(m, queued_exact, t - FLAG_SLACK, t + FLAG_SLACK) == RBL_GM_X1)
+      bad = fail(m, "receiver-off entry (state %d) at step %lld with a grant queued", e->state, e->step);
+  }
+  m->nentry = j;
+  return bad;
+}
+
+static int check_doze(model_t *m) {
+  long long e = m->now - FLAG_SLACK - 1, s;
+  int want;
+  const hist_t *h;
+  if (e - DOZE_SETTLE < m->reset_exit || m->in_reset) return 0;
+  for (s = e - DOZE_SETTLE; s <= e; s++) {
+    if (hist_at(m, s)->state != ST_DOZE || !hist_at(m, s)->sync) return 0;
+  }
+  want = known_over(m, demand_exact, e - FLAG_SLACK, e + FLAG_SLACK);
+  h = hist_at(m, e);
+  if (want == RBL_GM_X1 && h->tx_req == 0)
+    return fail(m, "doze with transmitter demand at step %lld, but no TX request is high", e);
+  if (want == RBL_GM_X0 && h->tx_req == m->tx_domains)
+    return fail(m, "doze without transmitter demand at step %lld, but every TX request is high", e);
+  return 0;
+}
+
+static int check_status(model_t *m) {
+  int i, j = 0, bad = 0;
+  for (i = 0; i < m->nstatus; i++) {
+    status_check_t *c = &m->status[i];
+    long long a = c->first - FLAG_SLACK, b = c->last + FLAG_SLACK;
+    int want;
+    if (m->now <= b) {
+      m->status[j++] = *c;
+      continue;
+    }
+    if (bad) continue;
+    want = known_over(m, burst_exact, a, b);
+    if (want != RBL_GM_XX && want != c->burst)
+      bad = fail(m, "STATUS.BURST read %d in steps %lld..%lld, expected %d", c->burst, c->first, c->last, want);
+    if (!bad && seen_over(m, a, b, F_ALLOWED) == 2) {
+      want = known_over(m, demand_exact, a, b);
+      if (want != RBL_GM_XX && want != c->demand)
+        bad = fail(m, "STATUS.DEMAND read %d in steps %lld..%lld, expected %d", c->demand, c->first, c->last, want);
+    }
+  }
+  m->nstatus = j;
+  return bad;
+}
+
+static void purge(model_t *m) {
+  int i, j = 0;
+  for (i = 0; i < m->nrec; i++) {
+    record_t *r = &m->rec[i];
+    long long last = r->end_step > r->deadline ? r->end_step : r->deadline;
+    if (r->miss_seen && r->miss_step > last) last = r->miss_step;
+    /* a record that ended still bridges the gap to the next turn-on */
+    last += (long long)m->gap + 4 * HIST;
+    if (r->resolved && (r->ended || r->end_step <= r->accept_step) && m->now > last) continue;
+    m->rec[j++] = *r;
+  }
+  m->nrec = j;
+}
+
+static void apply_write(model_t *m, int addr, uint32_t data, int strb) {
+  uint32_t mask = 0, *reg;
+  uint32_t width;
+  int b;
+  addr &= 0xFFC;
+  if (addr == ADDR_GUARD) {
+    reg = &m->guard;
+    width = 0xFFFFu;
+  } else if (addr == ADDR_WARMUP) {
+    reg = &m->warmup;
+    width = 0xFFFFFFu;
+  } else if (addr == ADDR_GAP) {
+    reg = &m->gap;
+    width = 0xFFFFFFu;
+  } else {
+    return;
+  }
+  for (b = 0; b < 4; b++)
+    if (strb & (1 << b)) mask |= 0xFFu << (8 * b);
+  *reg = ((*reg & ~mask) | (data & mask)) & width;
+}
+
+static void model_reset(model_t *m) {
+  int i;
+  for (i = 0; i < m->nrec; i++) {
+    if (m->rec[i].resolved) continue;
+    m->stat[RBL_GM_ST_DROPPED]++;
+    m->tag_outcome[m->rec[i].tag] = -1;
+  }
+  m->nrec = 0;
+  m->has_prev = 0;
+  m->nstatus = 0;
+  m->nentry = 0;
+  m->guard = RST_GUARD;
+  m->warmup = RST_WARMUP;
+  m->gap = RST_GAP;
+  m->stat[RBL_GM_ST_ACCEPTED] = 0;
+  m->stat[RBL_GM_ST_SERVED] = 0;
+  m->stat[RBL_GM_ST_MISSED] = 0;
+  for (i = 0; i < 6; i++) m->stat[RBL_GM_ST_MISS_BASE + i] = 0;
+}
+
+/* ------------------------------------------------------------------------ */
+/* Interface */
+
+void *rbl_psm_grant_model_new(int grant_depth, int tx_domains) {
+  model_t *m = (model_t *)calloc(1, sizeof(model_t));
+  int i;
+  m->depth = grant_depth;
+  m->tx_domains = tx_domains;
+  m->now = -1;
+  m->in_reset = 1;
+  for (i = 0; i < MISS_RING; i++) m->miss_ring[i] = -1000;
+  for (i = 0; i < 65536; i++) {
+    m->tag_outcome[i] = -1;
+    m->tag_accept[i] = -1;
+  }
+  model_reset(m);
+  return m;
+}
+
+void rbl_psm_grant_model_free(void *handle) {
+  model_t *m = (model_t *)handle;
+  free(m->rec);
+  free(m);
+}
+
+const char *rbl_psm_grant_model_message(void *handle) { return ((model_t *)handle)->message; }
+long long rbl_psm_grant_model_now(void *handle) { return ((model_t *)handle)->now; }
+
+int rbl_psm_grant_model_step(void *handle, const int *in) {
+  model_t *m = (model_t *)handle;
+  hist_t *h;
+  int i, state, prev_state;
+
+  m->now++;
+  h = &m->hist[(unsigned long long)m->now % HIST];
+  prev_state = m->now > 0 ? hist_at(m, m->now - 1)->state : 0;
+  state = in[RBL_GM_IN_STATE];
+  h->state = state;
+  h->allowed = allowed_in(state);
+  h->sync = in[RBL_GM_IN_RX_SYNC] != 0;
+  h->acked = in[RBL_GM_IN_TX_ACKED] != 0;
+  h->tx_req = in[RBL_GM_IN_TX_REQ];
+  m->faults = in[RBL_GM_IN_FAULTS] != 0;
+
+  if (!in[RBL_GM_IN_RST_N]) {
+    if (!m->in_reset || m->nrec) model_reset(m);
+    m->in_reset = 1;
+    return 0;
+  }
+  if (m->in_reset) {
+    m->in_reset = 0;
+    m->reset_exit = m->now;
+  }
+
+  if (in[RBL_GM_IN_ACCEPT]) on_accept(m, in);
+  if (in[RBL_GM_IN_MISS_VALID] && on_miss(m, (unsigned)in[RBL_GM_IN_MISS_TAG] & 0xFFFFu, in[RBL_GM_IN_MISS_REASON]))
+    return 1;
+
+  for (i = 0; i < m->nrec; i++) {
+    record_t *r = &m->rec[i];
+    if (m->now == r->start_step) r->tx_port_at_start = in[RBL_GM_IN_TX_PORT] != 0;
+    if (record_step(m, r)) return 1;
+  }
+
+  /* low-power entries */
+  if (m->now > m->reset_exit && state != prev_state && m->nentry < PENDING_MAX) {
+    int entry = (state == ST_DOZE && prev_state == ST_DOZE_AWARE) ||
+                (state == ST_ASLEEP && prev_state == ST_SLEEP_AWARE) ||
+                (state == ST_WATCH_OFF && (prev_state == ST_WATCH_AWARE || prev_state == ST_WATCH_ON));
+    if (entry) {
+      m->entry[m->nentry].step = m->now;
+      m->entry[m->nentry].state = state;
+      m->entry[m->nentry].receiver_off = state != ST_DOZE;
+      m->nentry++;
+    }
+  }
+
+  if (check_deadlines(m)) return 1;
+  if (check_ready(m, in[RBL_GM_IN_READY])) return 1;
+  if (check_entries(m)) return 1;
+  if (check_doze(m)) return 1;
+  if (check_status(m)) return 1;
+
+  /* a register write takes effect from the next cycle */
+  if (in[RBL_GM_IN_APB_WRITE])
+    apply_write(m, in[RBL_GM_IN_APB_ADDR], (uint32_t)in[RBL_GM_IN_APB_WDATA], in[RBL_GM_IN_APB_STRB]);
+
+  if ((m->now & 255) == 0) purge(m);
+  return 0;
+}
+
+void rbl_psm_grant_model_status_read(void *handle, long long first, long long last, int demand, int burst) {
+  model_t *m = (model_t *)handle;
+  if (m->nstatus >= PENDING_MAX) return;
+  m->status[m->nstatus].first = first;
+  m->status[m->nstatus].last = last;
+  m->status[m->nstatus].demand = demand;
+  m->status[m->nstatus].burst = burst;
+  m->nstatus++;
+}
+
+int rbl_psm_grant_model_demand(void *handle, long long step) { return demand_exact((model_t *)handle, step); }
+int rbl_psm_grant_model_burst(void *handle, long long step) { return burst_exact((model_t *)handle, step); }
+int rbl_psm_grant_model_queued(void *handle, long long step) { return queued_exact((model_t *)handle, step); }
+
+int rbl_psm_grant_model_outcome(void *handle, int tag) { return ((model_t *)handle)->tag_outcome[tag & 0xFFFF]; }
+
+long long rbl_psm_grant_model_accept_step(void *handle, int tag) {
+  return ((model_t *)handle)->tag_accept[tag & 0xFFFF];
+}
+
+int rbl_psm_grant_model_lead(void *handle, int tag) { return ((model_t *)handle)->tag_lead[tag & 0xFFFF]; }
+
+int rbl_psm_grant_model_stat(void *handle, int which) {
+  model_t *m = (model_t *)handle;
+  int i, open = 0;
+  if (which == RBL_GM_ST_OPEN) {
+    for (i = 0; i < m->nrec; i++)
+      if (!m->rec[i].resolved || (!m->rec[i].ended && m->rec[i].end_step > m->rec[i].accept_step)) open++;
+    return open;
+  }
+  if (which < 0 || which >= RBL_GM_NUM_STATS) return 0;
+  return m->stat[which];
+}
+
+int rbl_psm_grant_model_config(void *handle, int which) {
+  model_t *m = (model_t *)handle;
+  return which == 0 ? (int)m->guard : which == 1 ? (int)m->warmup : (int)m->gap;
+}
+
+const char *rbl_psm_grant_model_first_unserved(void *handle) { return ((model_t *)handle)->first_unserved; }
+
+void rbl_psm_grant_model_dump(void *handle) {
+  const model_t *m = (const model_t *)handle;
+  int i;
+  char text[160], set[64];
+  printf("grant model at step %lld: guard %u, warm-up %u, gap %u, %d records\n", m->now, m->guard, m->warmup, m->gap,
+         m->nrec);
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    describe(r, text, sizeof text);
+    outcome_list(r->expect, set, sizeof set);
+    printf("  %s turn-on %lld on %lld end %lld lead-rule %d expect %s%s outcome %s\n", text, r->turn_on_step, r->on_step,
+           r->end_step, r->lead_state, set, r->decided ? "" : " (open)", r->resolved ? outcome_name[r->outcome] : "-");
+  }
+  fflush(stdout);
+}
+
+int rbl_psm_grant_model_finish(void *handle) {
+  model_t *m = (model_t *)handle;
+  int i;
+  char text[160];
+  for (i = 0; i < m->nrec; i++) {
+    const record_t *r = &m->rec[i];
+    if (r->resolved) continue;
+    describe(r, text, sizeof text);
+    return fail(m, "%s has no outcome at the end of the test", text);
+  }
+  return 0;
+}

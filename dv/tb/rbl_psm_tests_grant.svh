@@ -1,0 +1,1058 @@
+// Grant scheduling tests of the top-level testbench
+
+// ---------------------------------------------------------------------------
+// Grant model
+
+import "DPI-C" function chandle rbl_psm_grant_model_new(input int grant_depth, input int tx_domains);
+import "DPI-C" function int rbl_psm_grant_model_step(input chandle handle, input int in_words[20]);
+import "DPI-C" function string rbl_psm_grant_model_message(input chandle handle);
+import "DPI-C" function longint rbl_psm_grant_model_now(input chandle handle);
+import "DPI-C" function void rbl_psm_grant_model_status_read(input chandle handle, input longint first,
+                                                             input longint last, input int demand, input int burst);
+import "DPI-C" function int rbl_psm_grant_model_outcome(input chandle handle, input int tag);
+import "DPI-C" function longint rbl_psm_grant_model_accept_step(input chandle handle, input int tag);
+import "DPI-C" function int rbl_psm_grant_model_lead(input chandle handle, input int tag);
+import "DPI-C" function int rbl_psm_grant_model_stat(input chandle handle, input int which);
+import "DPI-C" function int rbl_psm_grant_model_config(input chandle handle, input int which);
+import "DPI-C" function string rbl_psm_grant_model_first_unserved(input chandle handle);
+import "DPI-C" function int rbl_psm_grant_model_finish(input chandle handle);
+import "DPI-C" function void rbl_psm_grant_model_dump(input chandle handle);
+
+// Step input words and statistics, as in the grant model's header
+localparam int GM_IN_RST_N = 0;
+localparam int GM_IN_LOCAL_TIME = 1;
+localparam int GM_IN_ACCEPT = 2;
+localparam int GM_IN_START = 3;
+localparam int GM_IN_SIZE = 4;
+localparam int GM_IN_TAG = 5;
+localparam int GM_IN_READY = 6;
+localparam int GM_IN_TX_ACKED = 7;
+localparam int GM_IN_TX_PORT = 8;
+localparam int GM_IN_TX_REQ = 9;
+localparam int GM_IN_STATE = 10;
+localparam int GM_IN_RX_SYNC = 11;
+localparam int GM_IN_MISS_VALID = 12;
+localparam int GM_IN_MISS_TAG = 13;
+localparam int GM_IN_MISS_REASON = 14;
+localparam int GM_IN_APB_WRITE = 15;
+localparam int GM_IN_APB_ADDR = 16;
+localparam int GM_IN_APB_WDATA = 17;
+localparam int GM_IN_APB_STRB = 18;
+localparam int GM_IN_FAULTS = 19;
+localparam int GM_IN_WORDS = 20;
+
+localparam int GM_SERVED = 6;
+localparam int GM_PENDING = 7;
+
+localparam int GM_ST_ACCEPTED = 0;
+localparam int GM_ST_SERVED = 1;
+localparam int GM_ST_MISSED = 2;
+localparam int GM_ST_REACHABLE = 3;
+localparam int GM_ST_REACH_NOT_SERVED = 4;
+localparam int GM_ST_REACH_MISS = 5;
+localparam int GM_ST_REACH_PORT_OFF = 6;
+localparam int GM_ST_GUARD_CHECKED = 7;
+localparam int GM_ST_GUARD_MISSED = 8;
+localparam int GM_ST_DROPPED = 9;
+localparam int GM_ST_OPEN = 10;
+localparam int GM_ST_MISS_BASE = 11;
+
+// The block's fixed latency from acceptance to o_pwr_req, and what we allow
+// each power transition beyond the PMU's own time: a cycle for the PMU to
+// sample the request, three for the acknowledgment synchronizer and two for
+// the sequencer to issue the next request.
+localparam int GRANT_FIXED_LATENCY = 4;
+localparam int GRANT_STEP_CYCLES = 6;
+
+chandle gm;
+int gm_in[GM_IN_WORDS];
+logic [NUM_DOMAINS-1:0] gm_ack_d1 = '0;
+logic [NUM_DOMAINS-1:0] gm_ack_d2 = '0;
+logic [NUM_DOMAINS-1:0] gm_req_prev = '0;
+psm_state_e gm_state_prev = ST_ACTIVE_HELD;
+bit gm_faults = 1'b0;
+
+// Cycles of the latest events at the ports, in the testbench's numbering:
+// the cycle that ends at the edge where a value is sampled
+longint gm_pwr_change_cycle = -1;
+longint gm_tx_rise_cycle = -1;
+longint gm_tx_fall_cycle = -1;
+longint gm_accept_cycle = -1;
+logic [TAG_W-1:0] gm_accept_tag = '0;
+longint gm_entered[16];
+
+function automatic logic [NUM_DOMAINS-1:0] grant_tx_mask_of();
+  logic [NUM_DOMAINS-1:0] mask;
+  for (int d = 0; d < NUM_DOMAINS; d++) mask[d] = DOMAIN_KIND[d] == DK_TX;
+  return mask;
+endfunction
+
+localparam logic [NUM_DOMAINS-1:0] GRANT_TX_MASK = grant_tx_mask_of();
+
+function automatic int grant_tx_domains();
+  return $countones(GRANT_TX_MASK);
+endfunction
+
+function automatic int grant_tx_req_count();
+  return $countones(pwr_req & GRANT_TX_MASK);
+endfunction
+
+initial begin
+  gm = rbl_psm_grant_model_new(GRANT_DEPTH, grant_tx_domains());
+  for (int s = 0; s < 16; s++) gm_entered[s] = -1;
+end
+
+always @(posedge clk) begin
+  logic [NUM_DOMAINS-1:0] tx_req;
+  int rc;
+  tx_req = pwr_req & GRANT_TX_MASK;
+
+  if (pwr_req !== gm_req_prev) gm_pwr_change_cycle = cyc - 1;
+  if ((tx_req & ~gm_req_prev) != 0) gm_tx_rise_cycle = cyc - 1;
+  if ((~tx_req & gm_req_prev & GRANT_TX_MASK) != 0) gm_tx_fall_cycle = cyc - 1;
+  if (state != gm_state_prev) gm_entered[state] = cyc - 1;
+  if (grant_valid === 1'b1 && grant_ready === 1'b1) begin
+    gm_accept_cycle = cyc - 1;
+    gm_accept_tag = grant_tag;
+  end
+
+  // the transmitter as the scheduler sees it: every TX request high with its
+  // acknowledgment through a two-flop synchronizer
+  gm_in[GM_IN_RST_N] = int'(rst_n);
+  gm_in[GM_IN_LOCAL_TIME] = int'(local_time);
+  gm_in[GM_IN_ACCEPT] = int'(grant_valid === 1'b1 && grant_ready === 1'b1);
+  gm_in[GM_IN_START] = int'(grant_start);
+  gm_in[GM_IN_SIZE] = int'(grant_size);
+  gm_in[GM_IN_TAG] = int'(grant_tag);
+  gm_in[GM_IN_READY] = int'(grant_ready === 1'b1);
+  gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_ack_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_PORT] = int'((pwr_req & pwr_ack & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_REQ] = $countones(tx_req);
+  gm_in[GM_IN_STATE] = int'(state);
+  gm_in[GM_IN_RX_SYNC] = int'(rx_sync === 1'b1);
+  gm_in[GM_IN_MISS_VALID] = int'(miss_valid === 1'b1);
+  gm_in[GM_IN_MISS_TAG] = int'(miss_tag);
+  gm_in[GM_IN_MISS_REASON] = int'(miss_reason);
+  gm_in[GM_IN_APB_WRITE] = int'(psel && penable && pwrite && pready === 1'b1);
+  gm_in[GM_IN_APB_ADDR] = int'(paddr);
+  gm_in[GM_IN_APB_WDATA] = int'(pwdata);
+  gm_in[GM_IN_APB_STRB] = int'(pstrb);
+  gm_in[GM_IN_FAULTS] = int'(gm_faults);
+  rc = rbl_psm_grant_model_step(gm, gm_in);
+  if (rc != 0) begin
+    rbl_psm_grant_model_dump(gm);
+    tb_fail({"grant model: ", rbl_psm_grant_model_message(gm)});
+  end
+
+  gm_ack_d2 = gm_ack_d1;
+  gm_ack_d1 = pwr_ack;
+  gm_req_prev = tx_req | (pwr_req & ~GRANT_TX_MASK);
+  gm_state_prev = state;
+end
+
+// A check that should not stop the test: the first such failure is kept and
+// the test fails at its end, so the later checks still run and report.
+string grant_deferred = "";
+
+function automatic void grant_check_later(input bit ok, input string what);
+  if (ok) return;
+  $display("CHECK FAILED at cycle %0d: %s", cyc, what);
+  if (grant_deferred == "") grant_deferred = what;
+endfunction
+
+// Limit on a long wait, enforced by a clocked check so the waiting process
+// sleeps on the signal itself
+longint grant_deadline = 0;
+string grant_deadline_what = "";
+
+always @(posedge clk)
+  if (grant_deadline != 0 && cyc > grant_deadline) tb_fail({"time-out waiting for ", grant_deadline_what});
+
+function automatic void grant_limit(input longint limit, input string what);
+  grant_deadline = cyc + limit;
+  grant_deadline_what = what;
+endfunction
+
+function automatic void grant_unlimit();
+  grant_deadline = 0;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Settings
+
+// Warm-up by the specification's rule, from the PMU model's times: the
+// worst remaining power-down of one TX domain, the power-up of every TX
+// domain in turn, the handshaking of each of those transitions and the fixed
+// latency.
+function automatic int grant_warmup_rule();
+  int down_worst = 0;
+  int up_total = 0;
+  int transitions = 1;
+  int jitter;
+  jitter = int'($ceil(u_pmu.jitter_cycles));
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (DOMAIN_KIND[d] == DK_TX) begin
+      up_total += int'(u_pmu.up_cycles[d]) + jitter;
+      if (int'(u_pmu.down_cycles[d]) + jitter > down_worst) down_worst = int'(u_pmu.down_cycles[d]) + jitter;
+      transitions++;
+    end
+  end
+  return GRANT_FIXED_LATENCY + down_worst + up_total + transitions * GRANT_STEP_CYCLES;
+endfunction
+
+function automatic int grant_guard();
+  return rbl_psm_grant_model_config(gm, 0);
+endfunction
+
+function automatic int grant_warmup();
+  return rbl_psm_grant_model_config(gm, 1);
+endfunction
+
+function automatic int grant_gap();
+  return rbl_psm_grant_model_config(gm, 2);
+endfunction
+
+// Program guard, gap and the warm-up by its rule
+task automatic grant_configure(input int guard, input int gap);
+  reg_write(ADDR_GUARD, 32'(guard));
+  reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
+  reg_write(ADDR_GAP, 32'(gap));
+  @(negedge clk);
+  check(grant_guard() == guard && grant_warmup() == grant_warmup_rule() && grant_gap() == gap,
+        "grant model follows the GUARD, WARMUP and GAP writes");
+endtask
+
+// TX power-up and power-down times, with timeouts well clear of them
+task automatic grant_tx_times(input int up, input int down);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (DOMAIN_KIND[d] == DK_TX) begin
+      u_pmu.set_times(d, up, down);
+      reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'(2 * (up + down) + 1000));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Sequences
+
+function automatic logic [TAG_W-1:0] grant_new_tag();
+  return TAG_W'(grant_tag_next++);
+endfunction
+
+function automatic bit grant_tx_all_off();
+  return (pwr_req & GRANT_TX_MASK) == '0 && (pwr_ack & GRANT_TX_MASK) == '0;
+endfunction
+
+task automatic grant_wait_tx(input bit on, input longint limit, input string what);
+  logic [NUM_DOMAINS-1:0] want;
+  want = on ? GRANT_TX_MASK : '0;
+  grant_limit(limit, {what, on ? ": transmitter on" : ": transmitter off"});
+  wait ((pwr_req & GRANT_TX_MASK) == want && (pwr_ack & GRANT_TX_MASK) == want && u_pmu.busy_count == 0);
+  grant_unlimit();
+  @(negedge clk);
+endtask
+
+// To the falling edge of the cycle whose local time is t
+task automatic grant_wait_time(input logic [TIME_W-1:0] t);
+  @(negedge clk);
+  if (signed'(t - local_time) > 0) wait_cycles(longint'(signed'(t - local_time)));
+  @(negedge clk);
+endtask
+
+// Offer a record so that it is accepted with exactly this lead: with the
+// source idle and the queue open it is offered in the next cycle.
+task automatic grant_send_lead(input int lead, input int size, input logic [TAG_W-1:0] tag, input bit forced = 1'b0);
+  @(negedge clk);
+  check(u_grant.quiet() && grant_ready === 1'b1, "stimulus: source idle and queue open before a timed record");
+  grant_send(local_time + 32'd1 + 32'(lead), SIZE_W'(size), forced, tag);
+endtask
+
+task automatic grant_wait_accept(input logic [TAG_W-1:0] tag, input longint limit = 400_000);
+  grant_limit(limit, $sformatf("acceptance of record 0x%04h", tag));
+  while (rbl_psm_grant_model_accept_step(gm, int'(tag)) < 0) wait_cycles(8);
+  grant_unlimit();
+  @(negedge clk);
+endtask
+
+task automatic grant_expect_lead(input logic [TAG_W-1:0] tag, input int lead);
+  grant_wait_accept(tag);
+  check(rbl_psm_grant_model_lead(gm, int'(tag)) == lead,
+        $sformatf("stimulus: record 0x%04h accepted with lead %0d, wanted %0d", tag,
+                  rbl_psm_grant_model_lead(gm, int'(tag)), lead));
+endtask
+
+// Wait for a record's outcome and compare it with the one the test aims at
+task automatic grant_expect_outcome(input logic [TAG_W-1:0] tag, input int outcome, input string what,
+                                    input longint limit = 2_000_000);
+  int seen;
+  string names[8];
+  names = '{"order", "past", "lead", "state", "late", "sync", "served", "pending"};
+  grant_limit(limit, $sformatf("%s: outcome of record 0x%04h", what, tag));
+  forever begin
+    seen = rbl_psm_grant_model_outcome(gm, int'(tag));
+    if (seen >= 0 && seen != GM_PENDING) break;
+    wait_cycles(32);
+  end
+  grant_unlimit();
+  if (seen != outcome)
+    tb_fail($sformatf("%s: record 0x%04h came out %s, the specification gives %s", what, tag, names[seen],
+                      names[outcome]));
+endtask
+
+task automatic grant_drain(input longint limit = 4_000_000);
+  grant_limit(limit, "every grant record to end");
+  while (!u_grant.quiet() || rbl_psm_grant_model_stat(gm, GM_ST_OPEN) != 0) wait_cycles(64);
+  grant_unlimit();
+  @(negedge clk);
+endtask
+
+task automatic grant_read_status(output logic [31:0] data);
+  reg_read(ADDR_STATUS, data);
+endtask
+
+// Read STATUS and have the model judge its DEMAND and BURST bits
+task automatic grant_status_check();
+  longint first;
+  logic [31:0] data;
+  @(negedge clk);
+  first = rbl_psm_grant_model_now(gm);
+  grant_read_status(data);
+  @(negedge clk);
+  rbl_psm_grant_model_status_read(gm, first, rbl_psm_grant_model_now(gm), int'(data[14]), int'(data[13]));
+endtask
+
+function automatic logic [31:0] grant_ctrl(input bit ps_en, input int mode);
+  return 32'(ps_en) | (32'(mode) << 1);
+endfunction
+
+// Full power: power saving off sends any low-power state to active-held
+task automatic grant_full_power();
+  reg_write(ADDR_CTRL, grant_ctrl(1'b0, 0));
+  grant_limit(8, "active state after power saving is switched off");
+  wait (state == ST_ACTIVE_HELD || state == ST_ACTIVE_FREE);
+  grant_unlimit();
+  wait_sync(400_000);
+  grant_wait_tx(1'b1, 100_000, "full power");
+endtask
+
+task automatic grant_enter(input int mode, input psm_state_e want, input longint limit = 1_000_000);
+  reg_write(ADDR_CTRL, grant_ctrl(1'b1, mode));
+  wait_state(want, limit, "grant test mode entry");
+  @(negedge clk);
+endtask
+
+function automatic psm_state_e grant_aware_of(input int mode);
+  return mode == 0 ? ST_DOZE_AWARE : mode == 1 ? ST_SLEEP_AWARE : ST_WATCH_AWARE;
+endfunction
+
+function automatic psm_state_e grant_low_of(input int mode);
+  return mode == 0 ? ST_DOZE : mode == 1 ? ST_ASLEEP : ST_WATCH_OFF;
+endfunction
+
+// Start-up for grant tests: timers, the OLT's sleep-allow, and the grant
+// registers by the rule
+task automatic grant_bring_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 2,
+                              input int guard = 64, input int gap = 2000);
+  start_up(.t_hold(t_hold), .t_aware(t_aware), .t_lowpower(t_lowpower));
+  grant_configure(guard, gap);
+  olt_allow(3'b111);
+endtask
+
+// Cyclic and watchful sleep wait for the estimator's lock
+task automatic grant_wait_lock(input longint limit = 3_000_000);
+  logic [31:0] data;
+  grant_limit(limit, "estimator lock before cyclic or watchful sleep");
+  forever begin
+    grant_read_status(data);
+    if (data[9]) break;
+    wait_cycles(20_000);
+  end
+  grant_unlimit();
+endtask
+
+// End of test: every record has its outcome, the counters agree with the
+// model, and the target's figures are printed
+task automatic grant_finish();
+  logic [31:0] served;
+  logic [31:0] missed;
+  grant_drain();
+  if (rbl_psm_grant_model_finish(gm) != 0) tb_fail({"grant model: ", rbl_psm_grant_model_message(gm)});
+  counter_read(CNT_GRANT_SERVED, served);
+  counter_read(CNT_GRANT_MISS, missed);
+  metric("records", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_ACCEPTED)));
+  metric("served", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_SERVED)));
+  metric("missed", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_MISSED)));
+  metric("grants_checked", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_REACHABLE)));
+  metric("reachable_not_served", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_REACH_NOT_SERVED)));
+  metric("guard_checked", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_GUARD_CHECKED)));
+  metric("guard_missed", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_GUARD_MISSED)));
+  $display("misses by reason: order %0d, past %0d, lead %0d, state %0d, late %0d, sync %0d",
+           rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 0), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 1),
+           rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 2), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 3),
+           rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 4), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 5));
+  if (int'(served) != rbl_psm_grant_model_stat(gm, GM_ST_SERVED))
+    tb_fail($sformatf("served counter %0d, the model counts %0d grants without a miss", served,
+                      rbl_psm_grant_model_stat(gm, GM_ST_SERVED)));
+  if (int'(missed) != rbl_psm_grant_model_stat(gm, GM_ST_MISSED))
+    tb_fail($sformatf("miss counter %0d, %0d miss reports seen", missed, rbl_psm_grant_model_stat(gm, GM_ST_MISSED)));
+  if (rbl_psm_grant_model_stat(gm, GM_ST_REACH_NOT_SERVED) != 0)
+    tb_fail($sformatf({"%0d reachable grants not served (%0d reported missed, %0d without the transmitter at ",
+                       "start); first: %s"}, rbl_psm_grant_model_stat(gm, GM_ST_REACH_NOT_SERVED),
+                      rbl_psm_grant_model_stat(gm, GM_ST_REACH_MISS), rbl_psm_grant_model_stat(gm, GM_ST_REACH_PORT_OFF),
+                      rbl_psm_grant_model_first_unserved(gm)));
+  if (rbl_psm_grant_model_stat(gm, GM_ST_GUARD_MISSED) != 0)
+    tb_fail($sformatf("%0d grants with a lead of warm-up plus guard were not acknowledged by start minus guard",
+                      rbl_psm_grant_model_stat(gm, GM_ST_GUARD_MISSED)));
+  if (grant_deferred != "") tb_fail(grant_deferred);
+endtask
+
+// ---------------------------------------------------------------------------
+// Random grant trains in doze and full power: the requirement's target
+
+int unsigned grant_train_records = 0;
+bit grant_train_run = 1'b0;
+
+function automatic int grant_pick_lead();
+  int warmup = grant_warmup();
+  int guard = grant_guard();
+  int gap = grant_gap();
+  int roll = int'($urandom % 100);
+  if (roll < 50) return warmup + int'($urandom % (guard + 2 * gap));
+  if (roll < 65) return (roll < 58 ? warmup : warmup + guard) + int'($urandom % 5) - 2;
+  if (roll < 80) return 10 + int'($urandom % (warmup - 10));
+  return warmup + guard + int'($urandom % (3 * gap));
+endfunction
+
+function automatic int grant_pick_size();
+  if ($urandom % 10 == 0) return 1 + int'($urandom % 30_000);
+  return 1 + int'($urandom % 3000);
+endfunction
+
+function automatic int grant_pick_gap();
+  int gap = grant_gap();
+  int roll = int'($urandom % 100);
+  if (roll < 40) return int'($urandom % (gap / 2));
+  if (roll < 60) return gap + int'($urandom % 41) - 20;
+  return gap + int'($urandom % (3 * gap));
+endfunction
+
+task automatic grant_train_wait_source();
+  while (grant_train_run && !u_grant.quiet()) wait_cycles(4);
+endtask
+
+// Records in start order with random gaps, leads and sizes; now and then a
+// batch that queues up, a record that lands while the transmitter powers
+// down, an overlapping record or one already past
+task automatic grant_train_source();
+  logic [TIME_W-1:0] next_start;
+  logic [TIME_W-1:0] last_start;
+  int last_size;
+  next_start = local_time + 32'(grant_warmup() + grant_guard() + 1000);
+  last_start = next_start;
+  last_size = 1;
+  while (grant_train_run) begin
+    int batch;
+    int lead;
+    int roll;
+    logic [TIME_W-1:0] start;
+
+    if ($urandom % 8 == 0) begin
+      longint fall_seen;
+      longint give_up;
+      fall_seen = gm_tx_fall_cycle;
+      give_up = cyc + 20_000;
+      while (grant_train_run && gm_tx_fall_cycle == fall_seen && cyc < give_up) wait_cycles(8);
+      if (gm_tx_fall_cycle != fall_seen && cyc < gm_tx_fall_cycle + u_pmu.down_cycles[NUM_DOMAINS-1]) begin
+        wait_cycles($urandom % (u_pmu.down_cycles[NUM_DOMAINS-1] / 2 + 1));
+        start = local_time + 32'(grant_warmup() + int'($urandom % (grant_guard() + 1)));
+        if (signed'(start - next_start) >= 0) begin
+          last_size = grant_pick_size();
+          last_start = start;
+          next_start = start + 32'(last_size);
+          grant_send(start, SIZE_W'(last_size), 1'b0, grant_new_tag());
+          grant_train_records++;
+          grant_train_wait_source();
+        end
+      end
+    end
+
+    batch = ($urandom % 8 == 0) ? 2 + int'($urandom % (GRANT_DEPTH + 2)) : 1;
+    lead = grant_pick_lead();
+    start = next_start + 32'(grant_pick_gap());
+    if (signed'(start - local_time) > lead) grant_wait_time(start - 32'(lead));
+    if (signed'(start - local_time) < lead) start = local_time + 32'(lead);
+    for (int i = 0; i < batch && grant_train_run; i++) begin
+      int size;
+      size = grant_pick_size();
+      roll = int'($urandom % 100);
+      if (roll < 3) begin
+        grant_send(last_start + 32'($urandom % (last_size + 1)), SIZE_W'(size), 1'b0, grant_new_tag());
+      end else if (roll < 5) begin
+        grant_send(local_time - 32'($urandom % 2000), SIZE_W'(size), 1'b0, grant_new_tag());
+      end else begin
+        grant_send(start, SIZE_W'(size), 1'b0, grant_new_tag());
+        last_start = start;
+        last_size = size;
+        next_start = start + 32'(size);
+        start = next_start + 32'(grant_pick_gap());
+      end
+      grant_train_records++;
+    end
+    grant_train_wait_source();
+  end
+endtask
+
+task automatic grant_train_for(input longint cycles);
+  longint stop_cycle;
+  stop_cycle = cyc + cycles;
+  while (cyc < stop_cycle) begin
+    wait_cycles(2000 + $urandom % 4000);
+    grant_status_check();
+  end
+endtask
+
+task automatic test_grant_train();
+  int rounds;
+  int up;
+  int down;
+  rounds = BUILD == 1 ? 2 : 1;
+  up = 200 + int'($urandom % 2800);
+  down = 100 + int'($urandom % 1400);
+  start_up(.t_hold(1), .t_aware(1), .t_lowpower(3));
+  grant_tx_times(up, down);
+  grant_configure(64, 200 + int'($urandom % 3000));
+  olt_allow(3'b001);
+  $display("grant train: TX up %0d down %0d cycles, warm-up %0d, guard %0d, gap %0d", up, down, grant_warmup(),
+           grant_guard(), grant_gap());
+
+  // doze, which comes back to doze-aware at every low-power timer, then full power
+  grant_train_run = 1'b1;
+  fork
+    grant_train_source();
+  join_none
+  for (int round = 0; round < rounds; round++) begin
+    reg_write(ADDR_CTRL, grant_ctrl(1'b1, 0));
+    grant_train_for(4 * FRAME_CYCLES);
+    reg_write(ADDR_CTRL, grant_ctrl(1'b0, 0));
+    grant_train_for(FRAME_CYCLES);
+  end
+  grant_train_run = 1'b0;
+  grant_finish();
+  metric("train_records_sent", $sformatf("%0d", grant_train_records));
+endtask
+
+// ---------------------------------------------------------------------------
+// A grant inside the warm-up window: leads of warm-up - 1, warm-up and
+// warm-up + guard, with the transmitter off in doze and on at full power
+
+task automatic test_grant_warmup_window();
+  int warmup;
+  int guard;
+  logic [TAG_W-1:0] tag;
+  longint accept_cycle;
+  int latency;
+  grant_bring_up(.t_aware(1), .t_lowpower(40));
+  warmup = grant_warmup();
+  guard = grant_guard();
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 20_000, "doze");
+
+  // warm-up - 1 with the transmitter off: a lead miss
+  tag = grant_new_tag();
+  grant_send_lead(warmup - 1, 500, tag);
+  grant_expect_lead(tag, warmup - 1);
+  grant_expect_outcome(tag, MISS_LEAD, "lead of warm-up - 1 in doze");
+  grant_drain();
+  grant_wait_tx(1'b0, 40_000, "after the lead miss");
+
+  // warm-up: accepted after its turn-on time, demand at once, 4 cycles to o_pwr_req
+  tag = grant_new_tag();
+  grant_send_lead(warmup, 500, tag);
+  grant_expect_lead(tag, warmup);
+  accept_cycle = gm_accept_cycle;
+  check(gm_accept_tag == tag, "stimulus: acceptance cycle of the warm-up record");
+  while (gm_tx_rise_cycle < accept_cycle && cyc - accept_cycle < 64) @(posedge clk);
+  latency = int'(gm_tx_rise_cycle - accept_cycle);
+  metric("accept_to_pwr_req", $sformatf("%0d", latency));
+  grant_check_later(gm_tx_rise_cycle >= accept_cycle && latency == GRANT_FIXED_LATENCY,
+        $sformatf("acceptance to o_pwr_req took %0d cycles, the specification gives %0d", latency,
+                  GRANT_FIXED_LATENCY));
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up in doze");
+  grant_drain();
+  grant_wait_tx(1'b0, 40_000, "after the warm-up grant");
+
+  // warm-up + guard: accepted at its turn-on time, acknowledged by start - guard
+  tag = grant_new_tag();
+  grant_send_lead(warmup + guard, 500, tag);
+  grant_expect_lead(tag, warmup + guard);
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up + guard in doze");
+  grant_drain();
+  grant_wait_tx(1'b0, 40_000, "after the warm-up + guard grant");
+
+  // well ahead: demand from the turn-on time
+  tag = grant_new_tag();
+  grant_send_lead(warmup + guard + 5000, 500, tag);
+  grant_expect_lead(tag, warmup + guard + 5000);
+  accept_cycle = gm_accept_cycle;
+  wait_cycles(accept_cycle + 5000 + 64 - cyc);
+  latency = int'(gm_tx_rise_cycle - (accept_cycle + 5000));
+  metric("turn_on_to_pwr_req", $sformatf("%0d", latency));
+  grant_check_later(latency >= 0 && latency <= GRANT_FIXED_LATENCY,
+        $sformatf("turn-on time to o_pwr_req took %0d cycles, more than the fixed latency of %0d", latency,
+                  GRANT_FIXED_LATENCY));
+  grant_expect_outcome(tag, GM_SERVED, "lead well over warm-up + guard in doze");
+  grant_drain();
+
+  // full power: warm-up - 1 with the transmitter acknowledged is served
+  grant_full_power();
+  tag = grant_new_tag();
+  grant_send_lead(warmup - 1, 500, tag);
+  grant_expect_lead(tag, warmup - 1);
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up - 1 at full power");
+  grant_drain();
+  tag = grant_new_tag();
+  grant_send_lead(warmup, 500, tag);
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up at full power");
+  grant_drain();
+  tag = grant_new_tag();
+  grant_send_lead(warmup + guard, 500, tag);
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up + guard at full power");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Forced wake with the queue full: the flag acts whatever ready is
+
+task automatic test_grant_forced_full();
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] tags[$];
+  logic [TAG_W-1:0] forced_tag;
+  int base;
+  longint offer_cycle;
+  int latency;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+
+  // fill the queue, head 50 us away
+  base = rbl_psm_grant_model_stat(gm, GM_ST_ACCEPTED);
+  @(negedge clk);
+  first_start = local_time + 32'd31_104;
+  for (int i = 0; i < GRANT_DEPTH; i++) begin
+    tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(2000 * i), 17'd1000, 1'b0, tags[i]);
+  end
+  while (rbl_psm_grant_model_stat(gm, GM_ST_ACCEPTED) - base < GRANT_DEPTH || !u_grant.quiet()) @(negedge clk);
+  wait_cycles(4);
+  check(grant_ready === 1'b0, $sformatf("o_grant_ready low with %0d records queued", GRANT_DEPTH));
+  check(grant_tx_all_off(), "transmitter still off in doze before the forced wake");
+
+  // the forced record waits behind the full queue
+  forced_tag = grant_new_tag();
+  @(negedge clk);
+  grant_send(first_start + 32'(2000 * GRANT_DEPTH), 17'd500, 1'b1, forced_tag);
+  @(posedge clk iff grant_valid === 1'b1);
+  offer_cycle = cyc - 1;
+  check(grant_ready !== 1'b1, "queue full when the forced record is offered");
+  while (gm_pwr_change_cycle < offer_cycle && cyc - offer_cycle < 64) @(posedge clk);
+  latency = int'(gm_pwr_change_cycle - offer_cycle);
+  metric("forced_wake_latency", $sformatf("%0d", latency));
+  check(gm_pwr_change_cycle >= offer_cycle && latency <= 6,
+        $sformatf("forced wake with the queue full took %0d cycles to o_pwr_req, the requirement is 6", latency));
+  grant_check_later(latency == 3, $sformatf("forced wake took %0d cycles, the specification gives 3", latency));
+  wait_state(ST_ACTIVE_HELD, 4, "forced wake with the queue full");
+
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, "record of the full queue");
+  grant_expect_outcome(forced_tag, GM_SERVED, "forced record taken once the queue drained");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Backpressure: ready falls with exactly GRANT_DEPTH records queued, and
+// every record offered while it is low is taken later and served
+
+task automatic grant_fill_over(input int extra, input string what);
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] tags[$];
+  int base;
+  int taken;
+  base = rbl_psm_grant_model_stat(gm, GM_ST_ACCEPTED);
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  for (int i = 0; i < GRANT_DEPTH + extra; i++) begin
+    tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(600 * i), 17'd400, 1'b0, tags[i]);
+  end
+  grant_wait_time(first_start - 32'd200);
+  taken = rbl_psm_grant_model_stat(gm, GM_ST_ACCEPTED) - base;
+  metric({what, "_accepted_when_full"}, $sformatf("%0d", taken));
+  check(taken == GRANT_DEPTH, $sformatf("%s: %0d records taken before the first start, the depth is %0d", what, taken,
+                                        GRANT_DEPTH));
+  check(grant_ready === 1'b0 && grant_valid === 1'b1, $sformatf("%s: ready low with a record waiting", what));
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, {what, ": record offered under backpressure"});
+  grant_drain();
+endtask
+
+task automatic test_grant_backpressure();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_fill_over(6, "full_power");
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_fill_over(4, "doze");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Records out of order, overlapping, and already past
+
+task automatic test_grant_order();
+  logic [TIME_W-1:0] s;
+  logic [TAG_W-1:0] tag[8];
+  int expect_outcome[8];
+  grant_bring_up(.t_hold(1));
+  grant_full_power();
+  for (int i = 0; i < 8; i++) tag[i] = grant_new_tag();
+  @(negedge clk);
+  s = local_time + 32'(grant_warmup() + grant_guard() + 8000);
+  grant_send(s, 17'd1000, 1'b0, tag[0]);  // in order
+  grant_send(s + 500, 17'd1000, 1'b0, tag[1]);  // overlaps the one before
+  grant_send(s + 1400, 17'd1000, 1'b0, tag[2]);  // before the end of the overlapping one
+  grant_send(s - 5000, 17'd100, 1'b0, tag[3]);  // out of order
+  grant_send(s + 20_000, 17'd1000, 1'b0, tag[4]);  // after the out-of-order one ends
+  grant_send(s + 20_000, 17'd500, 1'b0, tag[5]);  // same start
+  grant_send(s + 21_000, 17'd1000, 1'b0, tag[6]);  // right at the end of the one before the last
+  grant_send(s + 22_000, 17'd1000, 1'b0, tag[7]);  // back to back
+  expect_outcome = '{GM_SERVED, MISS_ORDER, MISS_ORDER, MISS_ORDER, GM_SERVED, MISS_ORDER, GM_SERVED, GM_SERVED};
+  for (int i = 0; i < 8; i++) grant_expect_outcome(tag[i], expect_outcome[i], $sformatf("order case %0d", i));
+  grant_drain();
+
+  // past: a start at acceptance, and before it
+  tag[0] = grant_new_tag();
+  grant_send_lead(0, 100, tag[0]);
+  grant_expect_lead(tag[0], 0);
+  grant_expect_outcome(tag[0], MISS_PAST, "start at acceptance");
+  grant_drain();
+  tag[1] = grant_new_tag();
+  grant_send_lead(-10, 100, tag[1]);
+  grant_expect_outcome(tag[1], MISS_PAST, "start before acceptance");
+  grant_drain();
+  tag[2] = grant_new_tag();
+  grant_send_lead(1, 100, tag[2]);
+  grant_expect_outcome(tag[2], GM_SERVED, "lead of one cycle with the transmitter on");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Doze gap gating on both sides of the threshold
+
+task automatic test_grant_gap();
+  int warmup;
+  int guard;
+  int gap;
+  logic [TIME_W-1:0] start[5];
+  logic [TIME_W-1:0] finish[5];
+  logic [TAG_W-1:0] tag[5];
+  int space[5];
+  longint fall_before;
+  longint end_cycle;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40), .gap(2000));
+  warmup = grant_warmup();
+  guard = grant_guard();
+  gap = grant_gap();
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+
+  // turn-on of each record after the end of the one before
+  space = '{0, gap - 16, gap + 16, 100, 3 * gap};
+  @(negedge clk);
+  for (int i = 0; i < 5; i++) begin
+    tag[i] = grant_new_tag();
+    if (i == 0) start[i] = local_time + 32'(warmup + guard + 1000);
+    else start[i] = finish[i-1] + 32'(space[i] + guard + warmup);
+    finish[i] = start[i] + 32'd1000;
+    grant_send(start[i], 17'd1000, 1'b0, tag[i]);
+  end
+
+  // just under the threshold: the transmitter stays on across the gap
+  grant_wait_time(finish[0]);
+  fall_before = gm_tx_fall_cycle;
+  grant_wait_time(finish[0] + 32'(gap / 2));
+  grant_status_check();
+  grant_wait_time(start[1]);
+  check(gm_tx_fall_cycle == fall_before, $sformatf("gap %0d cycles, threshold %0d: TX request fell in the gap",
+                                                   space[1], gap));
+
+  // just over it: the request falls at the end of the burst and rises at the next turn-on
+  grant_wait_time(finish[1]);
+  end_cycle = cyc;
+  grant_wait_time(finish[1] + 32'd16);
+  check(gm_tx_fall_cycle >= end_cycle, $sformatf("gap %0d cycles, threshold %0d: TX request did not fall", space[2], gap));
+  grant_wait_time(finish[1] + 32'(gap / 2));
+  grant_status_check();
+  grant_expect_outcome(tag[2], GM_SERVED, "record after a gap over the threshold");
+
+  // a short gap and a long one
+  grant_wait_time(finish[2]);
+  fall_before = gm_tx_fall_cycle;
+  grant_wait_time(start[3]);
+  check(gm_tx_fall_cycle == fall_before, "short gap: TX request fell in the gap");
+  grant_wait_time(finish[3] + 32'd16);
+  check(gm_tx_fall_cycle > fall_before, "long gap: TX request did not fall");
+  for (int i = 0; i < 5; i++) grant_expect_outcome(tag[i], GM_SERVED, $sformatf("gap case %0d", i));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Receiver sync lost mid-burst, at full power and in doze
+
+task automatic grant_sync_loss_round(input string what);
+  int warmup;
+  int guard;
+  logic [TIME_W-1:0] start_a;
+  logic [TIME_W-1:0] start_b;
+  logic [TAG_W-1:0] tag_a;
+  logic [TAG_W-1:0] tag_b;
+  logic [TAG_W-1:0] tag_c;
+  warmup = grant_warmup();
+  guard = grant_guard();
+  tag_a = grant_new_tag();
+  tag_b = grant_new_tag();
+  tag_c = grant_new_tag();
+  @(negedge clk);
+  start_a = local_time + 32'(warmup + guard + 1000);
+  start_b = start_a + 32'd21_000;
+  grant_send(start_a, 17'd20_000, 1'b0, tag_a);
+  grant_send(start_b, 17'd500, 1'b0, tag_b);
+  grant_expect_outcome(tag_a, GM_SERVED, {what, ": record before the loss"});
+
+  // sync drops halfway through the burst and returns after the next record's start
+  grant_wait_time(start_a + 32'd5000);
+  u_framer.force_loss = 1'b1;
+  wait_cycles(4);
+  check(grant_tx_req_count() == 0, {what, ": TX requests low once sync is lost"});
+  grant_expect_outcome(tag_b, MISS_SYNC, {what, ": record starting without sync"});
+  wait_cycles(2000);
+  u_framer.force_loss = 1'b0;
+  wait_sync(200_000);
+  if (state != ST_DOZE) grant_wait_tx(1'b1, 100_000, {what, ": transmitter back after sync"});
+  grant_send_lead(warmup + guard + 1000, 500, tag_c);
+  grant_expect_outcome(tag_c, GM_SERVED, {what, ": record after sync returned"});
+  grant_drain();
+endtask
+
+task automatic test_grant_sync_loss();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_sync_loss_round("full power");
+  grant_enter(0, ST_DOZE);
+  grant_sync_loss_round("doze");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// The aware timer expires during a burst, in each mode
+
+task automatic grant_sleep_timers();
+  reg_write(ADDR_T_LISTEN, 32'd3);
+  reg_write(ADDR_T_SLEEP, 32'd3);
+endtask
+
+task automatic test_grant_burst_aware();
+  int warmup;
+  int guard;
+  logic [TAG_W-1:0] tag;
+  longint accept_cycle;
+  longint expiry_cycle;
+  longint end_cycle;
+  int lead;
+  grant_bring_up(.t_hold(0), .t_aware(2), .t_lowpower(3));
+  grant_sleep_timers();
+  warmup = grant_warmup();
+  guard = grant_guard();
+  lead = warmup + guard + 1000;
+  grant_wait_lock();
+  for (int mode = 0; mode < 3; mode++) begin
+    grant_full_power();
+    wait_state(ST_ACTIVE_FREE, 400_000, "active-free before the mode");
+    grant_enter(mode, grant_aware_of(mode), 400_000);
+
+    // the aware timer counts two frame strobes: a burst spans the second
+    wait_frame(2);
+    tag = grant_new_tag();
+    grant_send_lead(lead, 100_000, tag);
+    grant_expect_lead(tag, lead);
+    accept_cycle = gm_accept_cycle;
+    end_cycle = accept_cycle + lead + 100_000;
+    wait_frame(0);
+    expiry_cycle = cyc;
+    check(expiry_cycle > accept_cycle + 1000 && expiry_cycle < end_cycle,
+          $sformatf("mode %0d: stimulus: the aware timer expired outside the burst", mode));
+    wait_cycles(64);
+    check(state == grant_aware_of(mode), $sformatf("mode %0d: low-power entry at the aware expiry during a burst (%s)",
+                                                   mode, state.name()));
+    grant_expect_outcome(tag, GM_SERVED, $sformatf("mode %0d: burst across the aware expiry", mode));
+    wait_state(grant_low_of(mode), 8 * FRAME_CYCLES, $sformatf("mode %0d: entry after the burst", mode));
+    check(cyc >= end_cycle, $sformatf("mode %0d: low-power entry %0d cycles before the burst ended", mode,
+                                      end_cycle - cyc));
+    metric($sformatf("mode%0d_entry_after_burst", mode), $sformatf("%0d", cyc - end_cycle));
+  end
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A grant queued in an aware or listening state holds the receiver-off entry
+// until it is served
+
+task automatic grant_queued_round(input psm_state_e where, input psm_state_e off, input string what);
+  logic [TAG_W-1:0] tag;
+  longint end_cycle;
+  int lead;
+  wait_state(where, 8 * FRAME_CYCLES, {what, ": state reached"});
+  if (where == ST_LISTEN || where == ST_WATCH_ON) begin
+    wait (rx_sync === 1'b1 || state != where);
+    wait_cycles(1000);
+    check(state == where && rx_sync === 1'b1, {what, ": stimulus: sync regained in the listen window"});
+  end
+  tag = grant_new_tag();
+  lead = 2 * FRAME_CYCLES;
+  grant_send_lead(lead, 2000, tag);
+  grant_expect_lead(tag, lead);
+  end_cycle = gm_accept_cycle + lead + 2000;
+  wait_cycles(end_cycle - cyc);
+  check(gm_entered[off] < gm_accept_cycle, $sformatf("%s: %s entered at cycle %0d with a grant queued", what,
+                                                     off.name(), gm_entered[off]));
+  grant_expect_outcome(tag, GM_SERVED, {what, ": queued grant"});
+  wait_state(off, 6 * FRAME_CYCLES, {what, ": receiver-off entry after the grant"});
+endtask
+
+task automatic test_grant_aware_queued();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  reg_write(ADDR_CTRL, grant_ctrl(1'b1, 1));
+  grant_queued_round(ST_SLEEP_AWARE, ST_ASLEEP, "sleep-aware");
+  grant_queued_round(ST_LISTEN, ST_ASLEEP, "listen");
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, "active-free before watchful sleep");
+  reg_write(ADDR_CTRL, grant_ctrl(1'b1, 2));
+  grant_queued_round(ST_WATCH_AWARE, ST_WATCH_OFF, "watch-aware");
+  grant_queued_round(ST_WATCH_ON, ST_WATCH_OFF, "watch-on");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A grant accepted while the transmitter powers down: the warm-up covers
+// the power-down that must finish first
+
+task automatic test_grant_tx_reversal();
+  int warmup;
+  int guard;
+  logic [TAG_W-1:0] tag;
+  longint fall_cycle;
+  longint aware_cycle;
+  longint entry_cycle;
+  int lead;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(2), .gap(1000));
+  grant_tx_times(31_104, 12_442);  // lock 50 us, power-down 20 us
+  reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
+  warmup = grant_warmup();
+  guard = grant_guard();
+  metric("warmup", $sformatf("%0d", warmup));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 100_000, "doze");
+
+  // a burst ends with nothing queued; 1 us into the power-down a grant comes
+  tag = grant_new_tag();
+  grant_send_lead(warmup + guard + 100, 2000, tag);
+  grant_expect_outcome(tag, GM_SERVED, "burst before the power-down");
+  grant_limit(100_000, "TX request falling after the burst");
+  wait (gm_tx_fall_cycle > gm_accept_cycle);
+  grant_unlimit();
+  fall_cycle = gm_tx_fall_cycle;
+  wait_cycles(fall_cycle + 622 - cyc);
+  @(negedge clk);
+  check(!u_pmu.idle(), "stimulus: the transmitter is still powering down");
+  tag = grant_new_tag();
+  grant_send_lead(warmup, 1000, tag);
+  grant_expect_lead(tag, warmup);
+  grant_expect_outcome(tag, GM_SERVED, "lead of warm-up, 1 us into the power-down");
+  grant_drain();
+
+  // doze entered shortly before a queued grant's turn-on
+  wait_state(ST_DOZE_AWARE, 4 * FRAME_CYCLES, "low-power timer");
+  aware_cycle = cyc;
+  wait_cycles(aware_cycle + FRAME_CYCLES - 5000 - cyc);
+  tag = grant_new_tag();
+  lead = 5000 + 622 + guard + warmup;
+  grant_send_lead(lead, 1000, tag);
+  grant_expect_lead(tag, lead);
+  wait_state(ST_DOZE, 10_000, "doze entry before the turn-on");
+  entry_cycle = cyc;
+  wait_cycles(gm_accept_cycle + lead - cyc);
+  check(gm_tx_fall_cycle >= entry_cycle - 8 && gm_tx_fall_cycle < gm_accept_cycle + lead - guard - warmup,
+        "stimulus: the TX request fell at doze entry, before the turn-on");
+  grant_expect_outcome(tag, GM_SERVED, "doze entered 1 us before the turn-on");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Local time wrap
+
+task automatic test_grant_time_wrap();
+  logic [TAG_W-1:0] tag[3];
+  grant_bring_up(.t_hold(1));
+  // right after a main reset the local time is near zero: records from
+  // before the wrap are past, and a turn-on time falls below zero
+  main_reset(16);
+  while (grant_ready !== 1'b1) @(negedge clk);
+  for (int i = 0; i < 3; i++) tag[i] = grant_new_tag();
+  @(negedge clk);
+  grant_send(32'h8000_0010, 17'd100, 1'b0, tag[0]);
+  grant_send(32'hFFFF_FF00, 17'd100, 1'b0, tag[1]);
+  grant_send(local_time + 32'(rbl_psm_grant_model_config(gm, 1) + 20), 17'd100, 1'b0, tag[2]);
+  grant_expect_outcome(tag[0], MISS_PAST, "start half the time range ahead");
+  grant_expect_outcome(tag[1], MISS_PAST, "start just before the wrap");
+  grant_drain();
+
+`ifdef RBL_PSM_TB_LOCAL_TIME_PRESET
+  grant_configure(64, 2000);
+  `RBL_PSM_TB_LOCAL_TIME_PRESET(32'hFFFF_FFFF - 32'd400_000)
+  grant_full_power();
+  grant_train_run = 1'b1;
+  fork
+    grant_train_source();
+  join_none
+  while (local_time > 32'h8000_0000 || local_time < 32'd200_000) begin
+    wait_cycles(3000);
+    grant_status_check();
+  end
+  grant_train_run = 1'b0;
+`else
+  grant_check_later(1'b0, "the local time cannot be brought near its wrap, so no grant train crossed it");
+`endif
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatcher
+
+task automatic run_grant_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "grant_train": test_grant_train();
+    "grant_warmup_window": test_grant_warmup_window();
+    "grant_forced_full": test_grant_forced_full();
+    "grant_backpressure": test_grant_backpressure();
+    "grant_order": test_grant_order();
+    "grant_gap": test_grant_gap();
+    "grant_sync_loss": test_grant_sync_loss();
+    "grant_burst_aware": test_grant_burst_aware();
+    "grant_aware_queued": test_grant_aware_queued();
+    "grant_tx_reversal": test_grant_tx_reversal();
+    "grant_time_wrap": test_grant_time_wrap();
+    default: known = 1'b0;
+  endcase
+endtask
