@@ -256,20 +256,33 @@ task automatic test_sleep_cyclic();
   metric("worst_phase_cycles", $sformatf("%.1f", abs_real(sleep_worst_relock_error)));
 endtask
 
-// A 200 ms cyclic sleep at an extreme offset. The main clock runs off by
-// main_ppm while the receiver is off. To keep the run short we also slow it
-// to a 64th for the middle of the interval, from 40 ticks after the entry
-// to 80 ticks before the timed wake: the design must never carry downstream
-// time on main cycles across the interval, so this only stresses that rule.
-// +SLEEP_FULL_SPEED runs the whole interval at main_ppm.
+// Run the middle of a long receiver-off interval on a main clock slowed to a
+// 64th, from 40 ticks after the entry to 80 ticks before the timed wake, to
+// keep the run short. The design must never carry downstream time on main
+// cycles across the interval, so this only stresses that rule. The main
+// clock is off by main_ppm before and after. +SLEEP_FULL_SPEED keeps it at
+// main_ppm throughout.
+task automatic sleep_slow_middle(input int frames, input real main_ppm);
+  real interval_ps;
+  real lead_ps;
+  main_ppm_oos = main_ppm;
+  if ($test$plusargs("SLEEP_FULL_SPEED")) return;
+  interval_ps = real'(frames) * FRAME_PS / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
+  lead_ps = sleep_wake_lead(frames) * MAIN_PERIOD_PS;
+  repeat (40) @(posedge sleep_clk);
+  main_ppm_oos = -984_375.0;
+  /* verilator lint_off ZERODLY */
+  #(sleep_entry_ps + interval_ps - lead_ps - 80.0 * 1.0e12 / SLEEP_HZ_NOMINAL - $realtime);
+  /* verilator lint_on ZERODLY */
+  main_ppm_oos = main_ppm;
+endtask
+
+// A 200 ms cyclic sleep at an extreme offset, after the estimator has had
+// 128 frames to settle
 task automatic test_sleep_200ms(input real offset, input real main_ppm);
   real    start_wall;
   real    ratio_ppm;
-  real    lead_ps;
-  real    interval_ps;
-  bit     full_speed;
   longint entry;
-  full_speed = $test$plusargs("SLEEP_FULL_SPEED");
   start_wall = rbl_drift_wall_seconds();
   max_cycles = 400_000_000;
   sleep_set_osc(offset, 0.0);
@@ -284,16 +297,7 @@ task automatic test_sleep_200ms(input real offset, input real main_ppm);
   metric("ratio_ppm_before_sleep", $sformatf("%.3f", ratio_ppm));
   sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
   entry = cyc;
-  if (!full_speed) begin
-    interval_ps = 1600.0 * FRAME_PS / (1.0 + 1.0e-6 * offset);
-    lead_ps = sleep_wake_lead(1600) * MAIN_PERIOD_PS;
-    repeat (40) @(posedge sleep_clk);
-    main_ppm_oos = -984_375.0;
-    /* verilator lint_off ZERODLY */
-    #(sleep_entry_ps + interval_ps - lead_ps - 80.0 * 1.0e12 / SLEEP_HZ_NOMINAL - $realtime);
-    /* verilator lint_on ZERODLY */
-    main_ppm_oos = main_ppm;
-  end
+  sleep_slow_middle(1600, main_ppm);
   sleep_one_interval(1600, "200 ms interval");
   metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
   metric("phase_at_wake_us", $sformatf("%.3f", sleep_relock_error / SLEEP_CYCLES_PER_US));
@@ -395,13 +399,16 @@ task automatic test_sleep_watchful();
 endtask
 
 // Sleep requested right after reset at an extreme offset: no receiver-off
-// interval before the estimator's lock run, then the target holds
+// interval before the estimator's lock run, then the target holds for the
+// longest sleep
 task automatic test_sleep_after_reset(input real offset);
   logic [31:0] data;
   longint syncs;
   longint first_sync;
+  real ratio_ppm;
+  max_cycles = 400_000_000;
   sleep_set_osc(offset, 0.0);
-  sleep_start(.t_lowpower(160), .default_lock(1'b1));
+  sleep_start(.t_lowpower(1600), .default_lock(1'b1));
   first_sync = u_framer.frames_sent;
   reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_CYCLIC));
   wait_state(ST_ASLEEP, 400 * FRAME_CYCLES, "cyclic entry after lock");
@@ -411,7 +418,10 @@ task automatic test_sleep_after_reset(input real offset);
   check(data[9], "estimator locked at the entry");
   check(syncs >= longint'(RST_LOCK_RUN), $sformatf("entry after %0d frames, before a lock run of %0d", syncs,
                                                    RST_LOCK_RUN));
-  sleep_one_interval(160, "first interval after reset");
+  sleep_ratio_ppm(ratio_ppm);
+  metric("ratio_ppm_at_entry", $sformatf("%.3f", ratio_ppm));
+  sleep_slow_middle(1600, -100.0);
+  sleep_one_interval(1600, "first 200 ms interval after reset");
   metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
 endtask
 
