@@ -288,6 +288,7 @@ module rbl_psm
   ) u_estimator (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_local_time      (o_local_time),
       .i_cfg             (cfg),
       .i_tick_valid      (tick_valid),
       .i_tick_stamp      (tick_stamp),

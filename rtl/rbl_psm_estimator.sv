@@ -14,6 +14,8 @@ module rbl_psm_estimator
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic [TIME_W-1:0] i_local_time,  // local time, one count per main cycle
+
     // Only the gain, outlier and lock fields are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input psm_cfg_t i_cfg,
@@ -49,17 +51,27 @@ module rbl_psm_estimator
   localparam int PROD_INT_W = PROD_W - GAIN_W;
   localparam int RUN_W = 8;
   localparam int TICKS_W = 24;
-  localparam int GRID_W = ERR_W + 1;
+  localparam int GRID_W = TIME_W + 2;
   localparam int FOLD_W = 16;
   localparam int DIV_W = FOLD_W + FRAC_WIDTH;
 
   // Constants
   localparam logic [RATIO_W-1:0] RATIO_RESET = RATIO_NOMINAL_SW[RATIO_SW_W-1-:RATIO_W];
-  localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
+  localparam longint FRAME_LONG = longint'(FRAME_CYCLES);
+  localparam longint WRAP_LONG = 64'd1 << TIME_W;
+  localparam longint GRID_MIN = WRAP_LONG + (64'd1 << (ERR_W - 1));
   localparam logic [TICKS_W-1:0] DIV_FRAME = TICKS_W'(FRAME_CYCLES);
   localparam logic [TICKS_W-1:0] HALF_FRAME = TICKS_W'(FRAME_CYCLES / 2);
   localparam logic [TICKS_W-1:0] TICKS_MAX = '1;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
+
+  // One local-time wrap moves the frame grid back by 2^32 mod 77,760 cycles.
+  // The grid offset is a whole number of frames that keeps the interval sum
+  // positive for any stamp error and local-time difference.
+  localparam logic [PHASE_W-1:0] WRAP_BACK = PHASE_W'(WRAP_LONG % FRAME_LONG);
+  localparam logic [PHASE_W-1:0] WRAP_FORWARD = PHASE_W'(FRAME_CYCLES) - WRAP_BACK;
+  localparam logic [GRID_W-1:0] GRID_OFFSET = GRID_W'((GRID_MIN + FRAME_LONG - 1) / FRAME_LONG
+      * FRAME_LONG);
 
   typedef enum logic [3:0] {
     SEQ_IDLE,
@@ -69,8 +81,8 @@ module rbl_psm_estimator
     SEQ_MUL_KP,
     SEQ_MUL_KI,
     SEQ_RELOAD,
-    SEQ_GRID_SUB,
-    SEQ_GRID_MAG,
+    SEQ_GRID_SUM,
+    SEQ_GRID_START,
     SEQ_GRID_DIV,
     SEQ_RATE_DIV,
     SEQ_DRAIN
@@ -88,7 +100,9 @@ module rbl_psm_estimator
   logic was_off_r;
   logic ref_valid_r;
   logic [TICKS_W-1:0] ticks_since_r;
-  logic [PHASE_W-1:0] frame_phase_r;
+  logic [TIME_W-1:0] take_time_r;
+  logic time_high_r;
+  logic [PHASE_W-1:0] wrap_shift_r;
 
   // Update sequencer
   seq_state_e state_r;
@@ -99,9 +113,8 @@ module rbl_psm_estimator
   logic [ERR_W-1:0] err_r;
   logic [ERR_W-1:0] magnitude_r;
   logic [TICKS_W-1:0] corr_ticks_r;
-  logic [PHASE_W-1:0] corr_phase_r;
-  logic [GRID_W-1:0] grid_err_r;
-  logic grid_neg_r;
+  logic [PHASE_W-1:0] corr_shift_r;
+  logic [GRID_W-1:0] grid_r;
   logic fold_neg_r;
   logic [RUN_W-1:0] outlier_run_r;
   logic [RUN_W-1:0] lock_run_r;
@@ -161,7 +174,10 @@ module rbl_psm_estimator
   logic [RUN_W-1:0] lock_run_next;
   logic [PROD_INT_W-1:0] product_int;
   logic [FRAC_WIDTH-1:0] product_frac;
-  logic [GRID_W-1:0] grid_magnitude;
+  logic time_wrap;
+  logic [PHASE_W-1:0] wrap_shift_next;
+  logic [TIME_W:0] take_delta;
+  logic [GRID_W-1:0] grid_addend;
   logic fold_big;
   logic [TICKS_W-1:0] fold_magnitude;
   logic [FOLD_W-1:0] rate_int;
@@ -269,14 +285,28 @@ module rbl_psm_estimator
     end
   end
 
-  // Restart flags, ticks and frame phase since the last strobe taken
+  // Local-time wraps since the last strobe taken, kept as the frame grid
+  // shift they cause. We see a wrap as the top bit falling, so local time must
+  // advance by less than 2^31 per cycle.
+  assign time_wrap = time_high_r && !i_local_time[TIME_W-1];
+
+  always_comb begin
+    wrap_shift_next = wrap_shift_r;
+    if (time_wrap) begin
+      wrap_shift_next = wrap_shift_r >= WRAP_BACK ? wrap_shift_r - WRAP_BACK
+          : wrap_shift_r + WRAP_FORWARD;
+    end
+  end
+
+  // Restart flags, ticks and wraps since the last strobe taken
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       need_reload_r <= 1'b1;
       was_off_r <= 1'b0;
       ref_valid_r <= 1'b0;
       ticks_since_r <= '0;
-      frame_phase_r <= '0;
+      time_high_r <= 1'b0;
+      wrap_shift_r <= '0;
     end else begin
       if (!i_rx_sync || i_rx_off || abort) begin
         need_reload_r <= 1'b1;
@@ -302,15 +332,11 @@ module rbl_psm_estimator
         ticks_since_r <= ticks_since_r + 1'b1;
       end
 
-      // Frame grid position in main cycles since the last strobe taken. It
-      // counts real cycles, so a bench that skips idle cycles must not skip
-      // any between two in-sync strobes around a receiver-off interval.
+      time_high_r <= i_local_time[TIME_W-1];
       if (take) begin
-        frame_phase_r <= PHASE_W'(1);
-      end else if (frame_phase_r == FRAME_LAST) begin
-        frame_phase_r <= '0;
+        wrap_shift_r <= '0;
       end else begin
-        frame_phase_r <= frame_phase_r + 1'b1;
+        wrap_shift_r <= wrap_shift_next;
       end
     end
   end
@@ -322,8 +348,8 @@ module rbl_psm_estimator
   assign lock_run_next = lock_run_r == RUN_MAX ? RUN_MAX : lock_run_r + 1'b1;
 
   // Interval error folded onto the frame grid, so main-clock drift while the
-  // receiver was off drops out and only the ratio error is left.
-  assign grid_magnitude = grid_err_r[GRID_W-1] ? -grid_err_r : grid_err_r;
+  // receiver was off drops out and only the ratio error is left. The sum is
+  // never negative, so a remainder from half a frame up is a negative error.
   assign fold_big = div_remainder >= HALF_FRAME;
   assign fold_magnitude = fold_big ? DIV_FRAME - div_remainder : div_remainder;
 
@@ -338,9 +364,9 @@ module rbl_psm_estimator
   assign mul_start = !abort && (accept || (state_r == SEQ_MUL_KP && mul_done));
   assign mul_gain = state_r == SEQ_MUL_KP ? i_cfg.ki : i_cfg.kp;
 
-  assign div_start = !abort && (state_r == SEQ_GRID_MAG || (state_r == SEQ_GRID_DIV && div_done));
+  assign div_start = !abort && (state_r == SEQ_GRID_START || (state_r == SEQ_GRID_DIV && div_done));
   assign div_dividend = state_r == SEQ_GRID_DIV ? {FOLD_W'(fold_magnitude), {FRAC_WIDTH{1'b0}}}
-      : DIV_W'(grid_magnitude);
+      : DIV_W'(grid_r);
   assign div_divisor = state_r == SEQ_GRID_DIV ? corr_ticks_r : DIV_FRAME;
 
   assign ratio_issue = !abort && ((state_r == SEQ_MUL_KI && mul_done)
@@ -452,16 +478,14 @@ module rbl_psm_estimator
             seq_op_valid_r <= 1'b1;
             seq_op_low_r <= exact_frac_r;
             seq_op_high_r <= exact_int_r;
-            state_r <= correct_mode_r ? SEQ_GRID_SUB : SEQ_DRAIN;
+            state_r <= correct_mode_r ? SEQ_GRID_SUM : SEQ_DRAIN;
           end
 
-          // Interval error less the frame phase moved on the main clock
-          SEQ_GRID_SUB: begin
-            grid_err_r <= {err_r[ERR_W-1], err_r} - GRID_W'(corr_phase_r);
-            state_r <= SEQ_GRID_MAG;
+          SEQ_GRID_SUM: begin
+            state_r <= SEQ_GRID_START;
           end
 
-          SEQ_GRID_MAG: begin
+          SEQ_GRID_START: begin
             state_r <= SEQ_GRID_DIV;
           end
 
@@ -495,7 +519,6 @@ module rbl_psm_estimator
     if (!i_rst_n) begin
       reload_mode_r <= 1'b0;
       correct_mode_r <= 1'b0;
-      grid_neg_r <= 1'b0;
       fold_neg_r <= 1'b0;
     end else begin
       if (take) begin
@@ -503,11 +526,8 @@ module rbl_psm_estimator
         correct_mode_r <= need_reload_r && was_off_r && ref_valid_r && ticks_since_r != '0
             && ticks_since_r != TICKS_MAX;
       end
-      if (state_r == SEQ_GRID_MAG) begin
-        grid_neg_r <= grid_err_r[GRID_W-1];
-      end
       if (state_r == SEQ_GRID_DIV && div_done) begin
-        fold_neg_r <= grid_neg_r ^ fold_big;
+        fold_neg_r <= fold_big;
       end
     end
   end
@@ -518,10 +538,32 @@ module rbl_psm_estimator
       exact_int_r  <= stamp_r + ~pred_int_r + TIME_W'(pred_frac_r == '0);
       exact_frac_r <= -pred_frac_r;
       corr_ticks_r <= ticks_since_r;
-      corr_phase_r <= frame_phase_r;
+      corr_shift_r <= wrap_shift_next;
+      take_time_r  <= i_local_time;
     end
     if (state_r == SEQ_MAGNITUDE) begin
       magnitude_r <= err_r[ERR_W-1] ? -err_r : err_r;
+    end
+  end
+
+  // Interval sum on the frame grid, one add per cycle: the local time from
+  // the last strobe taken to this one goes in negated, then the offset, the
+  // wrap shift and the error. Only a wake correction reads it.
+  assign take_delta = {1'b0, take_time_r} - {1'b0, i_local_time};
+
+  always_comb begin
+    case (state_r)
+      SEQ_ROUND: grid_addend = GRID_OFFSET;
+      SEQ_MAGNITUDE: grid_addend = GRID_W'(corr_shift_r);
+      default: grid_addend = {{(GRID_W - ERR_W) {err_r[ERR_W-1]}}, err_r};
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      grid_r <= {take_delta[TIME_W], take_delta};
+    end else if (state_r == SEQ_ROUND || state_r == SEQ_MAGNITUDE || state_r == SEQ_GRID_SUM) begin
+      grid_r <= grid_r + grid_addend;
     end
   end
 
@@ -575,6 +617,8 @@ module rbl_psm_estimator
     else $error("FRAC_WIDTH out of range");
     assert (PROD_INT_W == RATIO_HIGH_W)
     else $error("product integer part and ratio adder differ in width");
+    assert (GRID_W <= DIV_W)
+    else $error("interval sum wider than the divider");
   end
 
   // Lock clears on freeze and on ratio load
@@ -631,6 +675,10 @@ module rbl_psm_estimator
   // An accepted error fits the multiplier
   a_mul_range :
   assert property (mul_start |-> err_r[ERR_W-1:MUL_ERR_W-1] == '0 || err_r[ERR_W-1:MUL_ERR_W-1] == '1);
+
+  // The wrap shift is a frame phase
+  a_wrap_shift_range :
+  assert property (wrap_shift_r < PHASE_W'(FRAME_CYCLES));
 
   // A folded interval error stays within half a frame
   a_fold_range :
