@@ -43,6 +43,10 @@ module rbl_psm_grant_sched
     output logic o_ev_miss
 );
 
+  localparam logic [TIME_W-1:0] TIME_ONE = 1;
+  localparam logic [TIME_W-1:0] TIME_TWO = 2;
+  localparam logic [TIME_W-1:0] TIME_THREE = 3;
+
   localparam int QUEUE_DEPTH = GRANT_DEPTH - 1;
   localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -118,15 +122,15 @@ module rbl_psm_grant_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      time_next_r <= TIME_W'(1);
-      time_after_next_r <= TIME_W'(2);
-      lead_limit_r <= TIME_W'(RST_WARMUP) - TIME_W'(1);
-      window_limit_r <= TIME_W'(RST_TURN_ON_OFFSET) + TIME_W'(1);
-      gap_limit_r <= TIME_W'(RST_GAP) + TIME_W'(1);
-      gap_window_limit_r <= TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET) + TIME_W'(1);
+      time_next_r <= TIME_ONE;
+      time_after_next_r <= TIME_TWO;
+      lead_limit_r <= TIME_W'(RST_WARMUP) - TIME_ONE;
+      window_limit_r <= TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
+      gap_limit_r <= TIME_W'(RST_GAP) + TIME_ONE;
+      gap_window_limit_r <= TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
     end else begin
-      time_next_r <= i_local_time + TIME_W'(2);
-      time_after_next_r <= i_local_time + TIME_W'(3);
+      time_next_r <= i_local_time + TIME_TWO;
+      time_after_next_r <= i_local_time + TIME_THREE;
       lead_limit_r <= i_local_time + TIME_W'(i_cfg.warmup);
       window_limit_r <= i_local_time + TIME_W'(window_offset_r);
       gap_limit_r <= i_local_time + TIME_W'(gap_offset_r);
@@ -628,10 +632,10 @@ module rbl_psm_grant_sched
       i_rst_n
   ) |-> i_local_time == $past(
       i_local_time
-  ) + TIME_W'(1));
+  ) + TIME_ONE);
   a_time_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      time_next_r == i_local_time + TIME_W'(1) && time_after_next_r == i_local_time + TIME_W'(2));
+      time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO);
 
   // Queue pointers and occupancy
   a_queue_count :
