@@ -622,17 +622,46 @@ module rbl_psm_regs
   // A counter written in cycle W must read, from cycle W + 2 on, the merged
   // value plus the events of W and W + 1, saturated
   always_ff @(posedge i_clk) begin
-    prdata_last_r <= o_prdata;
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
-      count_step_r[i] <= count_r[i] + DATA_W'(i_events[i]);
-      if (counter_write[i]) begin
-        write_expect_r[i] <= {2'b00, (i_pwdata & lane_mask) | (count_r[i] & ~lane_mask)}
-            + (DATA_W + 2)'(i_events[i]);
-      end else begin
-        write_expect_r[i] <= write_expect_r[i] + (DATA_W + 2)'(i_events[i]);
+    if (!i_rst_n) begin
+      prdata_last_r  <= '0;
+      count_step_r   <= '0;
+      write_expect_r <= '0;
+    end else begin
+      prdata_last_r <= o_prdata;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        count_step_r[i] <= count_r[i] + DATA_W'(i_events[i]);
+        if (counter_write[i]) begin
+          write_expect_r[i] <= {2'b00, (i_pwdata & lane_mask) | (count_r[i] & ~lane_mask)}
+              + (DATA_W + 2)'(i_events[i]);
+        end else begin
+          write_expect_r[i] <= write_expect_r[i] + (DATA_W + 2)'(i_events[i]);
+        end
       end
     end
   end
+
+  // Known inputs and read data. An X taken in at an input sticks in a counter or
+  // an interrupt bit until software writes it, so we report it here in the cycle
+  // it enters. The checks below compare with === so that it is not reported
+  // again in every later cycle.
+  events_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_events));
+
+  irq_set_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_irq_set));
+
+  pwr_fault_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_pwr_fault));
+
+  status_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_status));
+
+  logic read_return;
+
+  assign read_return = o_pready && !i_pwrite;
+
+  read_data_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_return |-> !$isunknown(o_prdata));
 
   // APB response
   pready_in_reset_a :
@@ -658,7 +687,7 @@ module rbl_psm_regs
 
   prdata_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_psel && i_penable && !i_pwrite) |=> o_prdata == prdata_last_r);
+      !(i_psel && i_penable && !i_pwrite) |=> o_prdata === prdata_last_r);
 
   unmapped_no_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_enable |-> mapped_r && !o_pslverr);
@@ -708,14 +737,14 @@ module rbl_psm_regs
 
     count_step_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !counter_write[i] && !counter_apply_r[i] && !(&count_r[i]) |=> count_r[i] == count_step_r[i]);
+        !counter_write[i] && !counter_apply_r[i] && !(&count_r[i]) |=> count_r[i] === count_step_r[i]);
 
     assign write_expect_sat[i] = write_expect_r[i] > (DATA_W + 2)'(COUNT_MAX) ? COUNT_MAX
         : write_expect_r[i][DATA_W-1:0];
 
     count_write_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        counter_apply_r[i] |=> count_r[i] == write_expect_sat[i]);
+        counter_apply_r[i] |=> count_r[i] === write_expect_sat[i]);
   end
 `endif
 
