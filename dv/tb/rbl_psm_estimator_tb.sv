@@ -6,10 +6,9 @@
 // sleep oscillator's law, turned into main cycles under the main clock's law
 // (OLT-traceable, or off by some ppm while the CDR is down), plus the two
 // synchronizer cycles. One clock of the estimator is one main cycle of local
-// time. Inside a receiver-off interval we skip idle cycles between events to
-// keep 200 ms intervals short, always a whole number of frames in all, so
-// the local time the estimator counts between two strobes stays right modulo
-// 77,760, which is all its wake correction uses.
+// time, and local time follows the virtual cycle count. Inside a receiver-off
+// interval we skip idle cycles between events to keep 200 ms intervals short,
+// always a whole number of frames in all.
 module rbl_psm_estimator_tb
   import rbl_psm_pkg::*;
   import rbl_psm_drift_pkg::*;
@@ -29,6 +28,7 @@ module rbl_psm_estimator_tb
   // Clock and the estimator
   logic                      clk = 1'b0;
   logic                      rst_n;
+  logic     [    TIME_W-1:0] local_time;
   psm_cfg_t                  cfg;
   logic                      tick_valid;
   logic     [    TIME_W-1:0] tick_stamp;
@@ -52,6 +52,7 @@ module rbl_psm_estimator_tb
   ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_local_time      (local_time),
       .i_cfg             (cfg),
       .i_tick_valid      (tick_valid),
       .i_tick_stamp      (tick_stamp),
@@ -153,7 +154,8 @@ module rbl_psm_estimator_tb
           skip_budget -= jump;
         end
       end
-      rx_off  = rx_off_ctl;
+      local_time = TIME_W'(vcycle + stamp_origin);
+      rx_off = rx_off_ctl;
       rx_sync = rx_sync_ctl;
       if (vcycle == next_stamp) begin
         tick_valid = 1'b1;
@@ -637,6 +639,7 @@ module rbl_psm_estimator_tb
     rbl_drift_frames(rng.uniform(0.0, 125.0e6), longint'(rng.next()));
     stamp_origin = longint'(rng.next()) + 64'h1_0000_0000 - 64'd100_000_000;
     vcycle = 1000;
+    local_time = TIME_W'(vcycle + stamp_origin);
     next_tick = 1;
     next_frame = 0;
     refresh_events();
