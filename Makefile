@@ -6,6 +6,7 @@ JOBS ?= $(shell nproc)
 SIM ?= poppy
 
 include tools/tools.mk
+include formal/formal.mk
 
 TB_C_SOURCES = $(wildcard dv/model/*.c)
 LINT_WAIVERS = rtl/lint/waivers.vlt
