@@ -31,7 +31,11 @@ is before ``b`` when the 32-bit difference ``b - a`` read as signed is
 positive.
 
 The frame strobe is a one-cycle internal pulse at every frame start. While the
-framer is in sync it follows ``i_frame_sync`` by two cycles. Otherwise the frame
+framer is in sync it follows ``i_frame_sync`` by two cycles. There is exactly
+one strobe per frame, also when sync is regained: a frame sync that arrives
+within half a frame after a flywheel strobe belongs to the frame of that
+strobe and gives no second strobe, and a flywheel strobe due within half a
+frame after a frame sync is dropped. Otherwise the frame
 timer flywheels on 77,760 cycles from the last frame start or from the last
 timebase snapshot. Every timer of the engine and of negotiation counts frame
 strobes. A timer started with the value N expires at the N-th frame strobe after
