@@ -174,6 +174,7 @@ typedef struct {
   int walk;
   int foreign;
   int stale;
+  int settle;
   int seq_len;
   int seq[2];
   long long deadline;
@@ -208,7 +209,9 @@ struct rbl_psm_model {
 
   mstate cur;
   mstate prev;
+  mstate prev2;
   int prev_valid;
+  int prev2_valid;
   int in_hist[IN_HIST][RBL_IN_WORDS];
   int in_count;
   int state_hist[IN_HIST];
@@ -947,6 +950,7 @@ static void walk_start(rbl_psm_model *m, int d, int level, int walk, long long c
   t->inflight = 1;
   t->walk = walk;
   t->foreign = 0;
+  t->settle = 0;
   t->seq_len = 1;
   t->seq[0] = level;
   t->deadline = cycle + (long long)m->cur.timeout[d];
@@ -1028,8 +1032,12 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
   }
   if (!m->post_reset_armed) {
     m->post_reset_armed = 1;
-    for (d = 0; d < n; d++)
-      if ((ack_s_prev >> d) & 1) walk_start(m, d, 0, 1, cyc - 1);
+    for (d = 0; d < n; d++) {
+      if ((ack_s_prev >> d) & 1) {
+        walk_start(m, d, 0, 1, cyc - 1);
+        m->dom[d].settle = 1;
+      }
+    }
   }
 
   for (d = 0; d < n; d++) {
@@ -1119,13 +1127,17 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
     int cur = (req_prev >> d) & 1;
     if (!t->inflight) continue;
     if ((changed >> d) & 1) {
+      if (t->settle) {
+        snprintf(dn, sizeof dn, "%d", d);
+        model_fail(m, "domain %s raised before its acknowledgment fell after reset (%lld, %lld)", dn, 0, 0);
+      }
       if (w[d] != 2 && w[d] == cur) {
         snprintf(dn, sizeof dn, "%d", d);
         model_fail(m, "domain %s in flight changed its request without a reason (%lld, %lld)", dn, 0, 0);
       }
       walk_reverse(m, d, !cur, cyc);
       changed &= ~(1 << d);
-    } else if (t->walk && w[d] != 2 && w[d] != cur && !(cyc >= t->doubt_from)) {
+    } else if (t->walk && !t->settle && w[d] != 2 && w[d] != cur && !(cyc >= t->doubt_from)) {
       snprintf(dn, sizeof dn, "%d", d);
       model_fail(m, "domain %s in flight did not reverse the cycle after its wanted level flipped (%lld, %lld)", dn,
                  w[d], cur);
@@ -1267,6 +1279,31 @@ int rbl_psm_model_step(void *handle, const int *in) {
         found = 1;
       }
     }
+    /*
+     * A frame strobe in an open window shows one cycle later, when the timer
+     * it ended has expired, so try it one step further back as well.
+     */
+    if (!found && m->prev2_valid && m->in_count >= 2) {
+      const int *in_back = m->in_hist[(m->in_count - 2) % IN_HIST];
+      unsigned open_back = open_choices(m, &m->prev2, in_back);
+      if (open_back & (1u << CH_STROBE)) {
+        mstate back = m->prev2;
+        apply_step(m, &back, in_back, 1u << CH_STROBE);
+        if (back.state == in_prev[RBL_IN_STATE]) {
+          unsigned open2 = open_choices(m, &back, in_prev);
+          for (ch = 0; ch < (1u << NUM_CHOICES) && !found; ch++) {
+            mstate trial;
+            if (ch & ~open2) continue;
+            trial = back;
+            apply_step(m, &trial, in_prev, ch);
+            if (trial.state == in[RBL_IN_STATE]) {
+              m->cur = trial;
+              found = 1;
+            }
+          }
+        }
+      }
+    }
     if (!found) {
       char d[96];
       snprintf(d, sizeof d, "%s, model %s", state_name(in[RBL_IN_STATE]), state_name(m->cur.state));
@@ -1316,6 +1353,8 @@ int rbl_psm_model_step(void *handle, const int *in) {
   }
 
   /* advance */
+  m->prev2 = m->prev;
+  m->prev2_valid = m->prev_valid;
   m->prev = m->cur;
   m->prev_valid = 1;
   if (!m->cur.started && !in[RBL_IN_RST_N]) m->cur.started = 1;

@@ -325,7 +325,9 @@ module rbl_psm_tb
   bit trace = 1'b0;
   psm_state_e trace_state = ST_ACTIVE_HELD;
   always @(posedge clk) begin
-    if (trace && (state != trace_state || frame_sync)) $display("%0d state %s frame_sync %b", cyc, state.name(), frame_sync);
+    if (trace && (state != trace_state || frame_sync || pred_frame_start || (rx_sync != sync_hist[0])))
+      $display("%0d state %s frame_sync %b rx_sync %b pred %b/%b window %0d", cyc, state.name(), frame_sync, rx_sync,
+               pred_frame_start, pred_valid, strobe_oos_next);
     trace_state = state;
     if (trace && (psel || olt_valid || req_valid || grant_valid || miss_valid))
       $display("%0d apb %b%b%b a=%03h w=%08h r=%08h rdy=%b err=%b | olt %b%b %0d %b | req %b%b %0d | grant %b%b | miss %b | st %0d req %b ack %b",
@@ -724,22 +726,24 @@ module rbl_psm_tb
 
   // Both resets from the start, power-up and first frame sync, then the
   // settings a control test wants: hold and aware timers, retry interval
-  task automatic start_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
-                          input int retry_interval = 2, input int retry_limit = 3);
+  // Both resets from the start, with frame starts placed in mid-cycle so the
+  // frame sync lands on a known edge
+  task automatic boot();
     rst_n <= 1'b0;
     sleep_rst_n = 1'b0;
-    u_framer.frame0_ps = $realtime + 20.0e6 + real'($urandom % 1000) * 10.0e3;
     u_framer.sfc0 = 64'($urandom) << 8;
-    fork
-      begin
-        repeat (2) @(posedge sleep_clk);
-        #1 sleep_rst_n = 1'b1;
-      end
-      begin
-        repeat (16) @(posedge clk);
-        rst_n <= 1'b1;
-      end
-    join
+    // Both domains see their reset on a clock edge before either leaves it,
+    // as a reset controller would hold them at power-up.
+    repeat (2) @(posedge sleep_clk);
+    #1 sleep_rst_n = 1'b1;
+    repeat (16) @(posedge clk);
+    rst_n <= 1'b1;
+    u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
+  endtask
+
+  task automatic start_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
+                          input int retry_interval = 2, input int retry_limit = 3);
+    boot();
     wait_sync(400_000);
     reg_write(ADDR_T_HOLD, 32'(t_hold));
     reg_write(ADDR_T_AWARE, 32'(t_aware));

@@ -70,7 +70,7 @@ endfunction
 // Read every mapped register and every counter; the model checks each value
 task automatic check_all_registers();
   logic [31:0] data;
-  for (int a = 0; a < 12'h148; a += 4) begin
+  for (int a = 0; a < 32'h148; a += 4) begin
     if (rbl_psm_model_mapped(model, a)) reg_read(ADDR_W'(a), data);
   end
 endtask
@@ -239,6 +239,763 @@ task automatic test_wake_doze();
   finish_control_test();
 endtask
 
+
+// ---------------------------------------------------------------------------
+// Wake latency in cyclic sleep: timed wake, timebase fault, and the local and
+// forced causes with every domain off
+
+// The timebase fault leaves the estimator, oscillator-fault and phase figures
+// to the timekeeping tests
+function automatic void timebase_disturbed();
+  hint_tb_fault = XX;
+  rbl_psm_model_counter_unknown(model, CNT_OSC_FAULT);
+  rbl_psm_model_counter_unknown(model, CNT_EST_OUTLIER);
+  rbl_psm_model_irq_unknown(model, IRQ_OSC_FAULT);
+  rbl_psm_model_irq_unknown(model, IRQ_EST_REINIT);
+  rbl_psm_model_ratio_unknown(model);
+endfunction
+
+task automatic test_wake_sleep();
+  string causes[$];
+  causes = '{"timed_wake", "traffic", "forced", "timebase_reset", "timed_wake", "timebase_stop", "traffic"};
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'h0F);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+
+  foreach (causes[i]) begin
+    longint cause_cycle;
+    wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, {"asleep before ", causes[i]});
+    case (causes[i])
+      "timed_wake": begin
+        wait_state(ST_LISTEN, 4 * FRAME_CYCLES, "timed wake");
+        // the cause is the sleep-clock edge on which the core fired
+        cause_cycle = last_sleep_edge_cycle;
+        wait_rise(cause_cycle, "timed_wake", 0);
+      end
+      "traffic": begin
+        wait_pwr_settled(20_000);
+        @(posedge clk);
+        set_occ(0, 16'd200);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "traffic_asleep", 4);
+        wait_cycles(4);
+        clear_occ();
+      end
+      "forced": begin
+        logic [TAG_W-1:0] tag;
+        wait_pwr_settled(20_000);
+        tag = TAG_W'(grant_tag_next++);
+        @(negedge clk);
+        grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
+        @(posedge clk iff grant_valid === 1'b1);
+        cause_cycle = cyc - 1;
+        wait_rise(cause_cycle, "forced_asleep", 3);
+      end
+      "timebase_reset": begin
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b0;
+        @(posedge sleep_clk);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "timebase_sleep_reset", 0);
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b1;
+      end
+      "timebase_stop": begin
+        logic [31:0] wdog;
+        longint reference;
+        int latency;
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
+        @(posedge sleep_clk);
+        u_osc.stop();
+        // the watchdog runs from the tick at its synchronizer output
+        reference = last_sleep_edge_cycle + 2 + RST_WDOG_THRESH;
+        wait (last_rise_cycle > reference - 40);
+        @(posedge clk);
+        latency = int'(last_rise_cycle - reference);
+        metric("wake_latency_timebase_stop", $sformatf("%0d", latency));
+        $display("wake latency timebase_stop: %0d cycles after the watchdog threshold", latency);
+        if (latency > 6 || latency < 0)
+          tb_fail($sformatf("timebase fault: first request %0d cycles after the watchdog threshold", latency));
+        u_osc.restart();
+      end
+      default: ;
+    endcase
+    wait_pwr_settled(40_000);
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Sleep-allow revoked around the cycle the aware timer expires, in doze. The
+// offset 0 is the revoke that reaches the engine in the expiry cycle.
+
+task automatic test_revoke_at_expiry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  for (int offset = -3; offset <= 3; offset++) begin
+    longint frame_cycle;
+    longint expiry_frame;
+    int unsigned entries;
+    int unsigned doze_visits;
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    olt_allow(3'b001);
+    wait_cycles(20);
+    wait_frame();
+    frame_cycle = cyc - 1;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait_state(ST_DOZE_AWARE, 100, "doze-aware");
+    entries = rbl_psm_model_counter_lo(model, CNT_ENTRY_DOZE);
+    doze_visits = state_visits[ST_DOZE];
+    // the aware timer counts the next frame strobe and expires the cycle after
+    expiry_frame = frame_cycle + FRAME_CYCLES;
+    wait_cycles(expiry_frame + offset - 1 - cyc);
+    olt_offer_next(OLT_ALLOW_OFF);
+    check(cyc - 1 == expiry_frame + offset, $sformatf("revoke offered at offset %0d", offset));
+    wait_cycles(12);
+    check(state != ST_DOZE && state != ST_DOZE_AWARE, $sformatf("offset %0d: engine woke", offset));
+    if (offset <= 0) begin
+      check(state_visits[ST_DOZE] == doze_visits, $sformatf("offset %0d: the revoke won, no doze", offset));
+      check(rbl_psm_model_counter_lo(model, CNT_ENTRY_DOZE) == entries, "model agrees the revoke won");
+    end else begin
+      check(state_visits[ST_DOZE] == doze_visits + 1, $sformatf("offset %0d: doze entered first", offset));
+    end
+    wait_pwr_settled(20_000);
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// A mode request revoked while in flight and before it is taken, with the
+// allowance given back inside the old request's retry window
+
+task automatic test_revoke_request();
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(400), .retry_interval(1), .retry_limit(1));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  for (int mode = 0; mode < 2; mode++) begin
+    req_type_e type_of_mode;
+    int unsigned held;
+    psm_state_e low;
+    type_of_mode = req_type_e'(mode + 1);
+    low = mode == 0 ? ST_DOZE : ST_ASLEEP;
+
+    // in flight: the OLT drops the first request
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, mode));
+    olt_allow(3'b111);
+    wait_cycles(20);
+    u_olt.ignore_next[type_of_mode] = 1;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, mode));
+    wait (u_olt.sent_count[type_of_mode] > 0 && u_olt.ignore_next[type_of_mode] == 0);
+    wait_cycles(200);
+    olt_revoke();
+    wait_state(ST_ACTIVE_FREE, 2_000, "revoke while in flight");
+    olt_allow(3'b111);
+    wait_state(low, 8 * FRAME_CYCLES, "re-entry after the revoke");
+    held = state_visits[ST_ACTIVE_HELD];
+    // past the point where the dropped request would have failed
+    wait_cycles(3 * FRAME_CYCLES);
+    check(state_visits[ST_ACTIVE_HELD] == held, "no stale failure pulled the engine out");
+    check(rbl_psm_model_counter_lo(model, CNT_REQ_FAIL) == 0, "no request failed");
+
+    // before it is taken: the PLOAM engine holds ready low
+    set_occ(0, 16'hFFFF);
+    reg_write(ADDR_THRESH_BASE, 32'd100);
+    wait_state(ST_ACTIVE_FREE, 10_000, "traffic wake");
+    u_olt.ready_percent = 0;
+    clear_occ();
+    wait (req_valid === 1'b1 && req_type == type_of_mode);
+    wait_cycles(50);
+    olt_revoke();
+    wait_state(ST_ACTIVE_FREE, 2_000, "revoke before the request is taken");
+    wait_cycles(100);
+    u_olt.ready_percent = 100;
+    wait_cycles(300);
+    olt_allow(3'b111);
+    wait_state(low, 8 * FRAME_CYCLES, "re-entry after the second revoke");
+    held = state_visits[ST_ACTIVE_HELD];
+    wait_cycles(3 * FRAME_CYCLES);
+    check(state_visits[ST_ACTIVE_HELD] == held, "no stale failure after the second revoke");
+    set_occ(0, 16'hFFFF);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "wake before the next mode");
+    clear_occ();
+  end
+  check(rbl_psm_model_counter_lo(model, CNT_REQ_FAIL) == 0, "no request failed");
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Traffic at every point of a power-down, with the PMU finishing each
+// transition it has started, and a main reset in the middle of one
+
+task automatic test_powerdown_traffic();
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  u_pmu.set_all_times(200, 300);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  for (int d = NUM_DOMAINS - 1; d >= 0; d--) begin
+    for (int point = 0; point < 3; point += 2) begin
+      longint cause_cycle;
+      wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "asleep");
+      wait (pwr_req[d] === 1'b0);
+      @(posedge clk);
+      case (point)
+        0: wait_cycles(2);
+        1: wait_cycles(280);
+        default: begin
+          wait (pwr_ack[d] === 1'b0);
+          @(posedge clk);
+          wait_cycles(1);
+        end
+      endcase
+      set_occ(0, 16'd200);
+      cause_cycle = cyc;
+      wait_rise(cause_cycle, "traffic_powerdown", 4);
+      wait_cycles(4);
+      clear_occ();
+      wait_pwr_settled(40_000);
+    end
+  end
+  check(rbl_psm_model_pwr_fault(model) == 0, "no power fault on the round trips");
+  expect_counter(CNT_PWR_TIMEOUT, 0, "timeouts");
+  expect_counter(CNT_PWR_DROP, 0, "dropped acknowledgments");
+  reg_check(ADDR_PWR_FAULT);
+
+  // main reset alone in mid power-down, then a read in the first cycle out
+  wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "asleep before reset");
+  wait (pwr_req[NUM_DOMAINS/2] === 1'b0);
+  wait_cycles(20);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  wait_cycles(8);
+  @(negedge clk);
+  u_apb.queue.push_back('{1'b0, ADDR_ID, 32'h0, 4'h0});
+  u_apb.issued++;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  begin
+    logic [31:0] data;
+    wait (u_apb.completed >= u_apb.issued);
+    @(posedge clk);
+    check(u_apb.result_protocol[u_apb.completed] == "", {"first access after reset: ",
+                                                         u_apb.result_protocol[u_apb.completed]});
+    check(u_apb.result_data[u_apb.completed] == ID_VALUE, "ID read in the first cycle after reset");
+  end
+  wait_sync(400_000);
+  wait_pwr_settled(40_000);
+  check_all_registers();
+  print_wake_metrics();
+endtask
+
+// ---------------------------------------------------------------------------
+// Acknowledgment timeout on the way up and down, and a dropped
+// acknowledgment, on one domain of each kind
+
+task automatic test_ack_faults();
+  int picked[$];
+  bit seen_kind[8];
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd3_000);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (!seen_kind[DOMAIN_KIND[d]]) picked.push_back(d);
+    seen_kind[DOMAIN_KIND[d]] = 1'b1;
+  end
+  olt_allow(3'b111);
+
+  foreach (picked[i]) begin
+    int d;
+    d = picked[i];
+    $display("faults on domain %0d, kind %0d", d, DOMAIN_KIND[d]);
+
+    // dropped acknowledgment at full power
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_pwr_settled(40_000);
+    wait_sync(400_000);
+    wait_pwr_settled(40_000);
+    u_pmu.drop_ack(d);
+    wait_cycles(20);
+    wait_sync(400_000);
+    wait_pwr_settled(40_000);
+
+    // timeout down and up: doze cycles a TX domain, cyclic sleep the others
+    if (DOMAIN_KIND[d] == DK_TX) begin
+      reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+      wait_state(ST_DOZE_AWARE, 20_000, "doze-aware");
+      u_pmu.set_stuck(d, 1'b0, 1'b1);
+      wait_state(ST_DOZE, 4 * FRAME_CYCLES, "doze");
+      wait_cycles(4_000);
+      u_pmu.set_stuck(d, 1'b1, 1'b0);
+      wait_cycles(600);
+      set_occ(0, 16'd200);
+      wait_cycles(4_000);
+      u_pmu.set_stuck(d, 1'b0, 1'b0);
+      clear_occ();
+    end else begin
+      reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+      wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
+      u_pmu.set_stuck(d, 1'b0, 1'b1);
+      wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep");
+      wait_cycles(6_000);
+      u_pmu.set_stuck(d, 1'b1, 1'b0);
+      wait_cycles(600);
+      set_occ(0, 16'd200);
+      wait_cycles(8_000);
+      u_pmu.set_stuck(d, 1'b0, 1'b0);
+      clear_occ();
+    end
+    wait_pwr_settled(60_000);
+    reg_check(ADDR_PWR_FAULT);
+    reg_check(ADDR_IRQ_STATUS);
+    check(((rbl_psm_model_pwr_fault(model) >> d) & 1) == 1, $sformatf("domain %0d fault recorded", d));
+    reg_write(ADDR_PWR_FAULT, 32'hFF);
+    reg_write(ADDR_IRQ_STATUS, 32'h04);
+    reg_check(ADDR_PWR_FAULT);
+  end
+  expect_counter(CNT_PWR_TIMEOUT, 2 * picked.size(), "timeouts, one down and one up per domain");
+  expect_counter(CNT_PWR_DROP, picked.size(), "dropped acknowledgments");
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Retries run out: a doze request moves the engine out of doze-aware, an
+// awake request fails with the engine left where it is
+
+task automatic test_retry_exhausted();
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(400), .retry_interval(1), .retry_limit(2));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  u_olt.ignore_next[REQ_DOZE] = 3;
+  olt_allow(3'b001);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 2_000, "doze-aware");
+  wait (u_olt.ignore_next[REQ_DOZE] == 0);
+  wait_cycles(2 * FRAME_CYCLES);
+  check(rbl_psm_model_cause(model) == CAUSE_REQ_FAIL, "the failed doze request is the recorded cause");
+  check(u_olt.sent_count[REQ_DOZE] >= 3, "doze request sent once and retried twice");
+  reg_check(ADDR_CAUSE);
+  expect_counter(CNT_REQ_RETRY, 2, "retries");
+  expect_counter(CNT_REQ_FAIL, 1, "failures");
+  wait_state(ST_DOZE, 4 * FRAME_CYCLES, "doze after the failure");
+
+  // awake request failure with the engine held
+  reg_write(ADDR_T_HOLD, 32'd200);
+  u_olt.ignore_next[REQ_AWAKE] = 3;
+  set_occ(0, 16'd200);
+  wait_cycles(10);
+  clear_occ();
+  wait (u_olt.ignore_next[REQ_AWAKE] == 0);
+  wait_cycles(2 * FRAME_CYCLES);
+  check(state == ST_ACTIVE_HELD, "an awake failure leaves the engine held");
+  expect_counter(CNT_REQ_RETRY, 4, "retries");
+  expect_counter(CNT_REQ_FAIL, 2, "failures");
+  reg_check(ADDR_IRQ_STATUS);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Registers: reset values, access types, byte strobes, side effects and
+// unmapped offsets
+
+task automatic test_apb_registers();
+  logic [31:0] data;
+  int rw_addrs[$];
+  boot();
+  wait_cycles(4);
+  check_all_registers();
+  for (int a = 0; a < 32'h1000; a += 4) begin
+    if (a >= 12'h200 && a < 12'hFF0 && (a % 64) != 0) continue;
+    if (!rbl_psm_model_mapped(model, a)) begin
+      reg_read(ADDR_W'(a), data);
+      check(data == 0, $sformatf("unmapped 0x%03h reads 0", a));
+      reg_write(ADDR_W'(a), $urandom);
+    end
+  end
+  reg_read(12'h002, data);
+  reg_read(12'h007, data);
+  check_all_registers();
+
+  // read-write registers: random, all ones, zero, and each byte lane alone
+  rw_addrs = '{ADDR_IRQ_ENABLE, ADDR_T_HOLD, ADDR_T_AWARE, ADDR_T_LOWPOWER, ADDR_T_SLEEP, ADDR_T_LISTEN,
+               ADDR_RETRY, ADDR_GUARD, ADDR_WARMUP, ADDR_GAP, ADDR_URGENT, ADDR_DRIFT_GUARD};
+  for (int c = 0; c < NUM_CLASSES; c++) rw_addrs.push_back(ADDR_THRESH_BASE + 4 * c);
+  for (int d = 0; d < NUM_DOMAINS; d++) rw_addrs.push_back(ADDR_TIMEOUT_BASE + 4 * d);
+  for (int d = 0; d < NUM_DOMAINS; d++) rw_addrs.push_back(ADDR_LOCK_TIME_BASE + 4 * d);
+  for (int i = 0; i < NUM_COUNTERS; i++) rw_addrs.push_back(ADDR_COUNTER_BASE + 4 * i);
+  foreach (rw_addrs[i]) begin
+    logic [11:0] a;
+    a = 12'(rw_addrs[i]);
+    reg_write(a, $urandom);
+    reg_check(a);
+    reg_write(a, 32'hFFFF_FFFF);
+    reg_check(a);
+    for (int b = 0; b < 4; b++) begin
+      reg_write(a, $urandom, 4'(1 << b));
+      reg_check(a);
+    end
+    reg_write(a, 32'h0, 4'h0);
+    reg_check(a);
+    reg_write(a, 32'h0);
+    reg_check(a);
+  end
+  // estimator and watchdog settings, kept where they cannot fire a fault
+  rbl_psm_model_counter_unknown(model, CNT_EST_OUTLIER);
+  rbl_psm_model_irq_unknown(model, IRQ_EST_REINIT);
+  reg_write(ADDR_EST_GAIN, $urandom);
+  reg_check(ADDR_EST_GAIN);
+  reg_write(ADDR_EST_OUTLIER, $urandom);
+  reg_check(ADDR_EST_OUTLIER);
+  reg_write(ADDR_EST_LOCK, $urandom);
+  reg_check(ADDR_EST_LOCK);
+  reg_write(ADDR_WDOG, ($urandom & 32'hFF00_0000) | 32'd70_000);
+  reg_check(ADDR_WDOG);
+  reg_write(ADDR_WDOG, 32'h0100_0000 | 32'd90_000, 4'b0011);
+  reg_check(ADDR_WDOG);
+
+  // read-only registers ignore writes without an error
+  reg_write(ADDR_ID, 32'hFFFF_FFFF);
+  reg_write(ADDR_STATUS, 32'hFFFF_FFFF);
+  reg_write(ADDR_CAUSE, 32'hFFFF_FFFF);
+  reg_write(ADDR_PWR_STATUS, 32'hFFFF_FFFF);
+  reg_write(ADDR_PHASE_ERR, 32'hFFFF_FFFF);
+  reg_write(ADDR_EST_ERR, 32'hFFFF_FFFF);
+  check_all_registers();
+
+  // control: the software wake bit reads 0
+  reg_write(ADDR_CTRL, 32'h0000_0107);
+  reg_check(ADDR_CTRL);
+  reg_write(ADDR_CTRL, 32'h0000_0000);
+  reg_check(ADDR_CTRL);
+
+  // ratio load: the staged value replaces the ratio at once
+  reg_write(ADDR_RATIO_INT, 32'd18_000);
+  reg_write(ADDR_RATIO_FRAC, 32'h1234_5678);
+  reg_check(ADDR_RATIO_INT);
+  reg_write(ADDR_RATIO_LOAD, 32'h1);
+  reg_check(ADDR_RATIO_INT);
+  reg_check(ADDR_RATIO_FRAC);
+  reg_check(ADDR_RATIO_LOAD);
+  reg_write(ADDR_RATIO_INT, 32'd18_984);
+  reg_write(ADDR_RATIO_FRAC, 32'h6000_0000);
+  reg_write(ADDR_RATIO_LOAD, 32'h1, 4'b0001);
+  reg_check(ADDR_RATIO_INT);
+  reg_check(ADDR_RATIO_FRAC);
+
+  // sticky bits: a grant miss and a dropped acknowledgment set them, a write
+  // of 0 keeps them and a write of 1 clears them
+  wait_sync(400_000);
+  wait_pwr_settled(40_000);
+  grant_send(local_time - 32'd16, 17'd1, 1'b0, 16'h55);
+  u_pmu.drop_ack(0);
+  wait_cycles(40);
+  wait_sync(400_000);
+  wait_pwr_settled(40_000);
+  reg_check(ADDR_IRQ_STATUS);
+  reg_check(ADDR_PWR_FAULT);
+  reg_write(ADDR_IRQ_STATUS, 32'h0);
+  reg_write(ADDR_PWR_FAULT, 32'h0);
+  reg_check(ADDR_IRQ_STATUS);
+  reg_check(ADDR_PWR_FAULT);
+  reg_write(ADDR_IRQ_STATUS, 32'hFF, 4'b1110);
+  reg_check(ADDR_IRQ_STATUS);
+  reg_write(ADDR_IRQ_STATUS, 32'hFF);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+  reg_check(ADDR_IRQ_STATUS);
+  reg_check(ADDR_PWR_FAULT);
+  check_all_registers();
+endtask
+
+// ---------------------------------------------------------------------------
+// A register write meeting a hardware update of the same register. We sweep
+// the write across the update, because the cycle of the update inside the
+// block is not visible. Every outcome must be either the written value or the
+// written value plus the update, and the outcomes must switch once, from
+// "update added" for early writes to "update lost" for late ones.
+
+task automatic test_apb_races();
+  int outcome[$];
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+
+  // counter: a mismatched acknowledgment counts in negotiation
+  for (int offset = -4; offset <= 5; offset++) begin
+    logic [31:0] written;
+    logic [31:0] data;
+    longint event_cycle;
+    written = 32'd1000 + 32'(offset + 4) * 10;
+    wait_cycles(10);
+    @(negedge clk);
+    event_cycle = cyc + 1;
+    u_olt.send(OLT_ACK, '0, REQ_WATCH);
+    // the write's access cycle lands at event_cycle + 2 + offset
+    wait_cycles(event_cycle + 2 + offset - 2 - cyc);
+    @(negedge clk);
+    u_apb.queue.push_back('{1'b1, ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH), written, 4'hF});
+    u_apb.issued++;
+    wait (u_apb.completed >= u_apb.issued);
+    wait_cycles(10);
+    counter_read(CNT_ACK_MISMATCH, data);
+    check(data == written || data == written + 1, $sformatf("counter at offset %0d reads %0d after writing %0d",
+                                                           offset, data, written));
+    outcome.push_back(int'(data - written));
+  end
+  check_switch(outcome, "counter write against its increment");
+
+  // sticky wake interrupt bit cleared around the cycle a wake sets it
+  outcome.delete();
+  olt_allow(3'b001);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  for (int offset = -3; offset <= 4; offset++) begin
+    logic [31:0] data;
+    longint cause_cycle;
+    wait_state(ST_DOZE, 400_000, "doze");
+    wait_pwr_settled(20_000);
+    @(posedge clk);
+    set_occ(0, 16'd200);
+    cause_cycle = cyc;
+    // the engine changes state three cycles after the occupancy does
+    wait_cycles(cause_cycle + 3 + offset - 2 - cyc);
+    @(negedge clk);
+    u_apb.queue.push_back('{1'b1, ADDR_IRQ_STATUS, 32'h1, 4'hF});
+    u_apb.issued++;
+    wait (u_apb.completed >= u_apb.issued);
+    clear_occ();
+    wait_cycles(10);
+    reg_read(ADDR_IRQ_STATUS, data);
+    outcome.push_back(int'(data[IRQ_WAKE]));
+    reg_write(ADDR_IRQ_STATUS, 32'h1);
+  end
+  check_switch(outcome, "interrupt clear against its set");
+  finish_control_test();
+endtask
+
+function automatic void check_switch(input int outcome[$], input string what);
+  int switches;
+  string text;
+  switches = 0;
+  text = "";
+  foreach (outcome[i]) begin
+    text = {text, $sformatf(" %0d", outcome[i])};
+    if (i > 0 && outcome[i] != outcome[i-1]) switches++;
+  end
+  $display("%s: outcomes by offset%s", what, text);
+  if (outcome[0] != 1 || outcome[outcome.size()-1] != 0 || switches != 1)
+    tb_fail($sformatf("%s: outcomes%s, expected 1 for early and 0 for late with one switch", what, text));
+endfunction
+
+// ---------------------------------------------------------------------------
+// Main reset alone in mid-traffic, then a transfer on each port in the first
+// cycle after it
+
+task automatic test_main_reset();
+  bit stop;
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  u_olt.ready_percent = 60;
+  u_olt.ack_delay_min = 10;
+  u_olt.ack_delay_max = 300;
+  olt_allow(3'b011);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  for (int round = 0; round < 3; round++) begin
+    stop = 1'b0;
+    fork
+      begin
+        while (!stop) begin
+          wait_cycles(50 + $urandom % 400);
+          if (stop) break;
+          case ($urandom % 4)
+            0: set_occ(0, $urandom % 2 ? 16'd200 : 16'd0);
+            1: u_olt.send(OLT_ALLOW_ON, 3'b011);
+            2: u_olt.send(OLT_ACK, '0, req_type_e'($urandom % 4));
+            default: set_occ(0, 16'd0);
+          endcase
+        end
+      end
+      begin
+        wait_cycles(2_000 + $urandom % 20_000);
+        stop = 1'b1;
+      end
+    join
+    // reset for a few cycles while events and occupancy keep changing
+    @(posedge clk);
+    rst_n <= 1'b0;
+    u_olt.send(OLT_ALLOW_ON, 3'b011);
+    set_occ(0, 16'd0);
+    wait_cycles(4 + $urandom % 30);
+    // queue an APB read, an OLT event and a grant so that each is offered in
+    // the first cycle after reset
+    @(negedge clk);
+    u_apb.queue.push_back('{1'b0, ADDR_CTRL, 32'h0, 4'h0});
+    u_apb.issued++;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    begin
+      logic [31:0] data;
+      wait (u_apb.completed >= u_apb.issued);
+      check(u_apb.result_protocol[u_apb.completed] == "", {"access after reset: ",
+                                                           u_apb.result_protocol[u_apb.completed]});
+      check(u_apb.result_data[u_apb.completed] == 32'h0, "CTRL reads its reset value after reset");
+    end
+    wait_sync(400_000);
+    restart_hold();
+    reg_write(ADDR_T_HOLD, 32'd0);
+    reg_write(ADDR_T_AWARE, 32'd0);
+    reg_write(ADDR_THRESH_BASE, 32'd100);
+    for (int d = 0; d < NUM_DOMAINS; d++) reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+    restart_hold();
+    check_all_registers();
+    olt_allow(3'b011);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait_state(ST_DOZE, 4 * FRAME_CYCLES, "doze after reset");
+  end
+  u_olt.ready_percent = 100;
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Random soak: causes, OLT events, dropped and late acknowledgments,
+// backpressure and register writes, all against the model
+
+task automatic test_soak();
+  longint end_cycle;
+  start_up(.t_hold($urandom % 2), .t_aware($urandom % 2), .t_lowpower(1 + $urandom % 3), .retry_interval(1),
+           .retry_limit(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'($urandom));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  reg_write(ADDR_URGENT, 32'h100 | 32'(NUM_CLASSES - 1));
+  for (int d = 0; d < NUM_DOMAINS; d++) u_pmu.set_times(d, 100 + $urandom % 300, 80 + $urandom % 300);
+  u_olt.ready_percent = 60 + $urandom % 41;
+  u_olt.ack_delay_min = 20;
+  u_olt.ack_delay_max = 3_000;
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  end_cycle = cyc + 12 * FRAME_CYCLES;
+  while (cyc < end_cycle) begin
+    wait_cycles(100 + $urandom % 6_000);
+    case ($urandom % 12)
+      0: u_olt.send(OLT_ALLOW_ON, 3'($urandom));
+      1: u_olt.send(OLT_ALLOW_ON, 3'b111);
+      2: u_olt.send(OLT_ALLOW_OFF);
+      3: if ($urandom % 4 == 0) u_olt.send(OLT_OS_LOST);
+      4: u_olt.send(OLT_ACK, '0, req_type_e'($urandom % 4));
+      5: begin
+        set_occ(0, 16'd200);
+        wait_cycles(20 + $urandom % 500);
+        set_occ(0, 16'd0);
+      end
+      6: begin
+        set_occ(NUM_CLASSES - 1, 16'd1);
+        wait_cycles(5 + $urandom % 50);
+        set_occ(NUM_CLASSES - 1, 16'd0);
+      end
+      7: reg_write(ADDR_CTRL, ctrl_value(1'b1, $urandom % 4 == 0 ? 1 : 0, $urandom % 3 == 0));
+      8: reg_write(ADDR_CTRL, ctrl_value($urandom % 4 != 0, $urandom % 4));
+      9: u_olt.ignore_next[$urandom % 4] = 1;
+      10: grant_send(local_time - 32'd16, 17'd1, 1'b1, TAG_W'(grant_tag_next++));
+      default: u_olt.ready_percent = 30 + $urandom % 71;
+    endcase
+  end
+  u_olt.ready_percent = 100;
+  clear_occ();
+  wait_cycles(2 * FRAME_CYCLES);
+  metric("soak_cycles", $sformatf("%0d", cyc));
+  for (int s = 0; s < 10; s++) $display("state %0d visited %0d times", s, state_visits[s]);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Review cases at top level
+
+// A sleep request acknowledged late, after two unanswered sends: the engine
+// must still wake on time from every receiver-off interval, and so after a
+// sleep-domain reset in the aware state.
+task automatic test_review_late_ack();
+  int t_lowpower;
+  t_lowpower = 3;
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(t_lowpower), .retry_interval(1), .retry_limit(3));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b111);
+  for (int round = 0; round < 2; round++) begin
+    longint entered;
+    u_olt.ignore_next[REQ_SLEEP] = 2;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+    if (round == 1) begin
+      wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
+      wait (u_olt.acked_count[REQ_SLEEP] >= 3);
+      wait_cycles(2_000);
+      timebase_disturbed();
+      sleep_reset_pulse();
+    end
+    while (state != ST_ASLEEP) begin
+      wait_cycles(1);
+      if (state == ST_ACTIVE_FREE || state == ST_ACTIVE_HELD) wait_state(ST_ASLEEP, 20 * FRAME_CYCLES, "asleep");
+    end
+    entered = cyc;
+    for (int interval = 0; interval < 2; interval++) begin
+      wait (state != ST_ASLEEP);
+      @(posedge clk);
+      check(cyc - entered <= (t_lowpower + 1) * FRAME_CYCLES,
+            $sformatf("receiver off for %0d cycles, longer than its interval", cyc - entered));
+      check(state == ST_LISTEN, "left asleep on the timed wake");
+      wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep again");
+      entered = cyc;
+    end
+    set_occ(0, 16'd200);
+    wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+    clear_occ();
+    wait_pwr_settled(40_000);
+  end
+  finish_control_test();
+endtask
+
+// A grant queued in the aware state, and one accepted while listening, are
+// both served: the engine holds asleep until they are done.
+task automatic test_review_aware_grant();
+  logic [TAG_W-1:0] tag;
+  logic [TIME_W-1:0] start;
+  int unsigned misses;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd2);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_WARMUP, 32'd20_000);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  misses = 0;
+  for (int round = 0; round < 2; round++) begin
+    longint grant_end;
+    if (round == 0) wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
+    else wait_state(ST_LISTEN, 12 * FRAME_CYCLES, "listen");
+    wait_cycles(500);
+    tag = TAG_W'(16'h7000 + round);
+    start = local_time + 32'd160_000;
+    grant_send(start, 17'd2_000, 1'b0, tag);
+    grant_end = cyc + 162_000;
+    while (cyc < grant_end + 200) begin
+      @(posedge clk);
+      if (miss_valid && miss_tag == tag) tb_fail($sformatf("grant %h reported missed, reason %0d", tag, miss_reason));
+      if (state == ST_ASLEEP) tb_fail("asleep with a grant queued");
+    end
+  end
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep after the grants");
+  finish_control_test();
+endtask
+
 // ---------------------------------------------------------------------------
 // Dispatcher
 
@@ -247,6 +1004,18 @@ task automatic run_control_test(input string name, output bit known);
   case (name)
     "control_smoke", "ctl_doze_cycle": test_doze_cycle();
     "ctl_wake_doze": test_wake_doze();
+    "ctl_wake_sleep": test_wake_sleep();
+    "ctl_revoke_at_expiry": test_revoke_at_expiry();
+    "ctl_revoke_request": test_revoke_request();
+    "ctl_powerdown_traffic": test_powerdown_traffic();
+    "ctl_ack_faults": test_ack_faults();
+    "ctl_retry_exhausted": test_retry_exhausted();
+    "ctl_apb_registers": test_apb_registers();
+    "ctl_apb_races": test_apb_races();
+    "ctl_main_reset": test_main_reset();
+    "ctl_soak": test_soak();
+    "ctl_review_late_ack": test_review_late_ack();
+    "ctl_review_aware_grant": test_review_aware_grant();
     default: known = 1'b0;
   endcase
 endtask
