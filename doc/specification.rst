@@ -293,6 +293,31 @@ timeout), and only then raises domains in order.
 The transmitter is acknowledged (for the grant scheduler) when every TX domain
 has its request high and its synchronized acknowledgment high.
 
+The sequencer's cycle-level rules are these.
+
+* A transition ends when the sequencer's own model of the PMU contract, run
+  on the synchronized acknowledgment and on the request as the PMU saw it,
+  shows the domain idle at its request. For a plain transition that is the
+  synchronized acknowledgment equal to the request.
+* Each domain has its own timeout counter. It is reloaded at every request
+  change and at every acknowledgment change while the domain is in flight, so
+  each leg of a round trip gets the full timeout. The fault pulse comes
+  ``TIMEOUT`` + 1 cycles after the request change shows on ``o_pwr_req``.
+* After a timeout or a dropped acknowledgment the domain counts as finished
+  until it settles or its request changes. Faults found in the same cycle are
+  all counted, one per cycle, from a backlog of up to 63.
+* When several domains are in flight after a sync drop, a domain reverses up
+  only if nothing below it is in flight or still has to rise, and down only if
+  nothing above it is.
+* No request changes in the first three cycles after reset, so the earliest
+  change is in the fifth cycle. After that, any domain not in flight whose
+  request is low and whose acknowledgment is high is taken down first, as
+  after a reset. A rise that the PMU started before the reset and that has not
+  yet moved its acknowledgment cannot be seen, so the order can be broken
+  briefly after a reset.
+* The request flop changes in the cycle after the target changes, and the walk
+  picks the next domain in the cycle the previous transition ends.
+
 Negotiation
 -----------
 
@@ -328,6 +353,17 @@ times. When the interval after the last send runs out, the request fails: it is
 counted, it interrupts, and the engine is told its type. A matching
 acknowledgment records the type as the last acknowledged request. That record is
 cleared whenever the engine hands over a new request.
+
+A request offered on the port cannot be withdrawn. If it is replaced, dropped
+by operational-state loss, or superseded while on the port, it is still sent
+and then forgotten, so its later acknowledgment counts as mismatched. A
+supersede wins over a retry interval that expires in the same cycle, and
+operational-state loss applies before a new request of the same cycle. A
+request of the same type as the one in flight waits in the pending slot and is
+sent after it. A retry is counted when the interval expires, and the next
+interval starts when the resend is taken. The retry settings are read live.
+The sleep-allow mask changes two cycles after the event at the port, and
+outcome pulses come one cycle after the deciding cycle.
 
 Wake-on-traffic detector
 ------------------------

@@ -28,7 +28,8 @@ set_input_delay -min 50 -clock main_clk $main_inputs
 set_input_delay -max 400 -clock sleep_clk [get_ports i_sleep_rst_n]
 set_input_delay -min 50 -clock sleep_clk [get_ports i_sleep_rst_n]
 
-# Outputs, all registered on the main clock
+# Outputs, registered on the main clock except the ready outputs, which also
+# follow the main reset
 set_output_delay -max 400 -clock main_clk [all_outputs]
 set_output_delay -min -50 -clock main_clk [all_outputs]
 
