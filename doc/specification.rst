@@ -416,8 +416,12 @@ divisions are serial. No correction is made when no strobe was taken since
 reset, a freeze or a load, when N is 0 or saturated, or when the correction
 exceeds ``EST_OUTLIER.THRESH`` cycles per tick.
 
-The estimator's cycle-level rules are these. The error e is rounded half up,
-and ``EST_ERR`` shows it 2 cycles after the strobe. The outlier and lock
+The estimator's cycle-level rules are these. It takes its frame strobe from
+``i_frame_sync`` registered once, one cycle after the port, and the cycle
+counts below start there. The 64 frames of the settling target count from the
+first in-sync strobe the estimator takes, which at the top level is the
+first one after the first tick. The error e is rounded half up, and
+``EST_ERR`` shows it 2 cycles after the strobe. The outlier and lock
 decision follows 4 cycles after the strobe and the ratio changes 39 cycles
 after it (the wake correction about 106 cycles after it). A tick less than 2
 cycles before a strobe counts as after it. Strobes are ignored until the first
