@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and were given only the requirements and the plan. Each finding below was
+shown with a failing case. A second reading of the plan later added five more
+cases (S1 to S5). The table keeps the case, its severity, what we changed and
+the test or run that covers it. Test names are those of the regression list,
+and unit tests carry the prefix of their testbench.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 33 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Watchful sleep armed only once in watch-aware. After the first timed
+       wake the engine goes back to watch-off with a target already passed,
+       so the receiver either stays on or never wakes, and snapshots have
+       stopped.
+     - high
+     - Every receiver-off interval is armed. Watch-on moves to watch-off only
+       once the next arm completes, snapshots restart with every arm, the timed
+       wake fires once per arm, and the minimum listen window is stated.
+     - ``sleep_watchful``
+   * - R2
+     - Traffic between two power-down acknowledgments. The domain going down
+       is reversed while its acknowledgment is still high, counts as done at
+       once, the next domain rises early, and the later drop is logged as a
+       false fault. Main reset exit has the same shape.
+     - high
+     - A reversed domain, and one leaving reset with its acknowledgment high,
+       stays in flight until the acknowledgment reaches the abandoned level and
+       then the new one. The drop between is no fault and the timeout is
+       reloaded. The PMU contract is stated.
+     - ``ctl_powerdown_traffic``, ``ctl_main_reset``
+   * - R3
+     - A forced-wake record waits behind a full grant queue, so the wake takes
+       tens of thousands of cycles.
+     - high
+     - The forced-wake flag is taken from valid and flag whatever ready is,
+       once per record.
+     - ``grant_forced_full``, formal proof of the forced-wake bound
+   * - R4
+     - Cyclic sleep entered 16 frames after reset at +150 ppm, before the
+       ratio settles, gives 30 µs of phase error at wake with the prediction
+       marked valid.
+     - high
+     - The estimator has a lock flag, and cyclic and watchful sleep wait for
+       it.
+     - ``sleep_after_reset_pos150``, ``sleep_after_reset_neg150``
+   * - R5
+     - After a 200 ms sleep with the main clock 100 ppm fast, the first stamp
+       is about 12,400 cycles off the prediction, which either kicks the ratio
+       or causes a false outlier run at every wake.
+     - high
+     - The prediction reloads from the latest stamp at the first in-sync frame
+       after any receiver-off interval or sync loss, with the ratio kept and
+       nothing counted.
+     - ``sleep_main_error``, ``unit_estimator_sleep_main_error``
+   * - R6
+     - A sleep request in flight is never acknowledged because sleep-allow was
+       revoked. It is retried to the limit, holds back the awake request, and
+       its failure pulls the engine out of a later, valid aware state.
+     - high
+     - A request of another type supersedes the one in flight, and a failure
+       moves the engine only while it is still in that mode's aware state.
+     - ``ctl_revoke_request``, ``ctl_revoke_at_expiry``
+   * - R7
+     - The aware timer expires mid-burst, the engine enters asleep and the
+       transmitter drops 6 µs into an 8 µs burst that was counted as served.
+     - high
+     - The scheduler drives a burst-in-progress flag, every low-power entry
+       waits for it, and demand is computed in every state.
+     - ``grant_burst_aware``
+   * - R8
+     - A grant with lead equal to the warm-up is reported missed, and the
+       block's own latency makes a grant with a large lead miss by 3 cycles.
+     - high
+     - One lead, from acceptance to start. The warm-up register covers the
+       transmitter's lock time and the stated fixed latency, and a grant
+       accepted late with enough lead raises demand at once.
+     - ``grant_warmup_window``
+   * - R9
+     - The 200 ms phase sweep at top level is 124 million main cycles per
+       sleep, and 18 sleeps cannot run in a ten-minute CI on two cores.
+     - high
+     - The sweep runs on the timebase core at tick level. The top level runs
+       200 ms sleeps at the two extreme offsets in the default build and short
+       sleeps elsewhere.
+     - ``unit_timebase_core_sweep_200ms``, ``sleep_200ms_pos150``,
+       ``sleep_200ms_neg150``
+   * - R10
+     - An outlier threshold of 8 or 16 cycles blocks the 50 ppm step and the
+       acquisition from 150 ppm, because the fallback discards the samples the
+       integrator needs.
+     - medium
+     - The default threshold is 64 cycles, and the default gains (Kp 1/4, Ki
+       1/256) come from a loop study.
+     - ``unit_estimator_step_up``, ``unit_estimator_step_down``,
+       ``unit_estimator_acquire_pos``, ``unit_estimator_acquire_neg``
+   * - S1
+     - The sleep request is acknowledged only after the early-wake point has
+       passed. The timed wake fires in sleep-aware, the engine then enters
+       asleep with nothing left to wake it. A sleep-domain reset after arming
+       does the same.
+     - high
+     - The armed flag falls when the timed wake fires, when the sleep domain
+       resets and at a new arm. The engine enters a receiver-off state only on
+       an arm it made in the current visit, and re-arms when its arm is gone.
+     - ``ctl_review_late_ack``, ``sleep_reset_sleep_mid_arm``
+   * - S2
+     - A grant queued in sleep-aware with a start well beyond the warm-up is
+       lost, because the engine enters asleep before the grant's turn-on time
+       and the target ignores demand outside doze.
+     - high
+     - Entry to asleep and watch-off waits while any grant is queued, and
+       demand drives the transmitter in listen and watch-on as in doze.
+     - ``ctl_review_aware_grant``, ``grant_aware_queued``
+   * - S3
+     - The warm-up omitted the power-down that a reversed transmitter must
+       finish first, so a grant accepted just after demand dropped is missed
+       although its lead met the warm-up.
+     - high
+     - The warm-up is defined to cover the worst remaining power-down plus
+       the power-up of the transmit path, the acknowledgment synchronizer and
+       the fixed latency. Tests program it that way.
+     - ``grant_tx_reversal``
+   * - S4
+     - The ratio is hardly corrected between successive watchful sleeps, so
+       1 ppm/s wander grows to about 10 ppm after 10 s and breaks the 1 µs
+       limit.
+     - high
+     - At the first in-sync frame after each receiver-off interval the ratio
+       is corrected by the interval error divided by the ticks since the last
+       in-sync strobe, measured on the frame grid so that the main clock's
+       error while the receiver was off drops out.
+     - ``unit_estimator_wander_sleeps``, ``unit_estimator_wander_main_error``
+   * - S5
+     - A main reset of 100 cycles is shorter than a sleep tick, so the core
+       misses the dropped flag, stays armed, and may take a cleared payload as
+       a new arm.
+     - high
+     - After a main reset the main side keeps its flag low and every crossing
+       idle until the core has echoed the low flag for 4 tick increments, and
+       the core disarms whenever it sees the flag low.
+     - ``sleep_reset_main_short``, ``unit_timebase_core_main_reset``

@@ -1,0 +1,146 @@
+Rubellite-PSM test plan
+=======================
+
+The block is verified from its specification by tests that never look inside
+the RTL. A top-level testbench drives every port through behavioral models of
+the OLT and framer, the PMU and optics, the UNI queues, the sleep oscillator and
+an APB master, and compares what it sees with a transaction-level reference
+model in C. Two units, the drift estimator and the sleep timebase core, also
+have testbenches of their own, because their error bounds are easier to reach
+at tick level. Expected values come from the C model or from the
+specification, never from the design.
+
+Testbenches and models
+----------------------
+
+==============================  ============================================================
+Item                            Content
+==============================  ============================================================
+``rbl_psm_tb``                  Top level, three builds, every port, the C model checks,
+                                the four requirement properties as port-level checks and a
+                                cycle watchdog that fails a hung test
+``rbl_psm_estimator_tb``        Estimator alone, tick stamps from the oscillator model,
+                                frame syncs, receiver-off intervals with main-clock error
+``rbl_psm_timebase_core_tb``    Timebase core alone at tick level, arm payloads computed
+                                from the drift model
+Engine and negotiation model    States, timers, wake ranking, requests, retries, supersede
+Grant model                     Records, turn-on times, one outcome per record, reasons
+Drift and phase predictor       True ratio and frame phase in double precision, error bounds
+Sleep oscillator model          Offset, wander, stop and restart in true time (fs precision)
+PMU and optics model            Per-domain lock times, the PMU contract, stuck and dropped
+                                acknowledgments
+==============================  ============================================================
+
+True time is simulation time. The main clock runs at 1,607.510288 ps and takes a
+settable error while the receiver is off.
+
+Targets
+-------
+
+Each target of the requirements is measured by ``make test``, which prints the
+figures as ``METRIC`` lines.
+
+===========================================  ============================================
+Target                                       How it is measured
+===========================================  ============================================
+Wake decision in 6 cycles or fewer           Every cause at the ports (traffic, urgent
+                                             class, sleep-allow off, mode withdrawn,
+                                             operational state lost, forced wake, timed
+                                             wake, timebase fault, software wake) to the
+                                             first ``o_pwr_req`` change, worst per cause
+                                             (``ctl_wake_doze``, ``ctl_wake_sleep``)
+Every grant with lead at least the warm-up   Random grant trains in doze and full power,
+has the transmitter enabled by its start     reachable grants counted against the same
+                                             lead rule and not served counted; must be 0
+                                             (``grant_train``)
+Estimator within 2 ppm of the true ratio     Ratio against the drift model at frame 64
+within 64 frames of a 50 ppm step            after ±50 ppm steps, and acquisition from the
+                                             reset ratio at ±150 ppm
+                                             (``unit_estimator_step_*``,
+                                             ``unit_estimator_acquire_*``,
+                                             ``sleep_est_settle_*``)
+Frame phase at wake within 1 µs for sleeps   Sweep of offsets from −150 to +150 ppm with
+up to 200 ms, ±150 ppm, 1 ppm/s wander       ±1 ppm/s wander on the core at tick level
+                                             (``unit_timebase_core_sweep_200ms``), and
+                                             200 ms sleeps at both extreme offsets at the
+                                             top level (``sleep_200ms_pos150``,
+                                             ``sleep_200ms_neg150``)
+===========================================  ============================================
+
+Test groups
+-----------
+
+===============  ===================================================================
+Group            Tests
+===============  ===================================================================
+Control          Doze cycle end to end, wake latency in doze and in sleep, revoke in
+                 the cycle the aware timer expires, revoke while the sleep request is
+                 pending or in flight with re-allow during the retry window, traffic
+                 at every point of a power-down with the PMU's round trip,
+                 acknowledgment timeouts and dropped acknowledgments on every domain
+                 kind, retries exhausted, every register's reset value, access type
+                 and side effect, counter writes against increments, unmapped
+                 accesses and byte strobes, main reset in mid-traffic with an access
+                 in the first cycle after it, a random soak against the model, and
+                 the review cases of a late acknowledgment and of a grant queued in
+                 the aware state
+Grants           Random trains (the target), leads of warm-up − 1, warm-up and
+                 warm-up + guard, forced wake with the queue full, backpressure with
+                 the queue full, out-of-order and overlapping records, doze gap gating
+                 on both sides of the threshold, receiver sync lost mid-burst, aware
+                 expiry during a burst in each mode, a grant queued in the aware
+                 state, a grant accepted while the transmitter powers down, and the
+                 local time wrap under a train
+Sleep            Cyclic sleep in all three builds, watchful sleep over four intervals,
+                 200 ms sleeps at ±150 ppm, the superframe count wrapping during a
+                 sleep, the oscillator dying mid-sleep, sleep right after reset at
+                 ±150 ppm, repeated sleeps with main-clock error, each domain's reset
+                 alone in mid-sleep and mid-arm, a short main reset, and the
+                 estimator's settling at the top level
+Estimator unit   Steps, acquisition, outliers and re-initialization, lock rules,
+                 ratio load, wakes with main-clock error, wander over 52 sleeps
+Timebase core    The 200 ms sweep, superframe wrap, resets of either side, the
+                 oscillator stopping, intervals shorter than the wake lead
+Register header  The C header against the package and this document's tables
+===============  ===================================================================
+
+The list of runs, with builds and seeds, is ``dv/tests/cases/regress.list``.
+Runs that fail and stand in the known-issues list of the README are listed in
+``dv/tests/cases/known_issues.list`` and do not fail the suite.
+
+Assertions and proofs
+---------------------
+
+Every module ends with concurrent assertions on its handshakes, queues and
+invariants, and they run in every test. The four requirement properties are
+also proved by SymbiYosys on the units (``make formal``), as the formal
+README in ``formal/`` describes.
+
+Mutants
+-------
+
+Thirty one-line faults are planted in copies of the RTL and each must be
+caught by its test (``make mutants``). The table and the results are in
+``dv/mutants/``.
+
+Cover points
+------------
+
+================================================  ==============================
+Cover point                                       Test
+================================================  ==============================
+Every engine state entered                        ``ctl_soak``, ``sleep_watchful``
+Every wake cause recorded                         ``ctl_wake_sleep``
+Revoke and aware expiry in one cycle              ``ctl_revoke_at_expiry``
+Reversal of a domain in flight                    ``ctl_powerdown_traffic``
+Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``
+Retry limit reached                               ``ctl_retry_exhausted``
+Supersede of a request in flight                  ``ctl_revoke_request``
+Every miss reason                                 ``grant_order``, ``grant_sync_loss``
+Grant queue full                                  ``grant_backpressure``
+Local time wrap                                   ``grant_time_wrap``
+Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
+Oscillator stop and restart                       ``sleep_osc_dies``
+Timed wake before entry (re-arm)                  ``ctl_review_late_ack``
+Outlier run re-initialization                     ``unit_estimator_outlier``
+================================================  ==============================
