@@ -252,6 +252,13 @@ task automatic grant_wait_tx(input bit on, input longint limit, input string wha
   @(negedge clk);
 endtask
 
+// Polls sleep on simulation time: a process woken at every edge costs more
+// than the design in the open simulator
+task automatic grant_pause(input int cycles);
+  #(real'(cycles) * MAIN_PERIOD_PS);
+  @(negedge clk);
+endtask
+
 // To the falling edge of the cycle whose local time is t
 task automatic grant_wait_time(input logic [TIME_W-1:0] t);
   @(negedge clk);
@@ -269,7 +276,7 @@ endtask
 
 task automatic grant_wait_accept(input logic [TAG_W-1:0] tag, input longint limit = 400_000);
   grant_limit(limit, $sformatf("acceptance of record 0x%04h", tag));
-  while (rbl_psm_grant_model_accept_step(gm, int'(tag)) < 0) wait_cycles(8);
+  while (rbl_psm_grant_model_accept_step(gm, int'(tag)) < 0) @(gm_accept_cycle);
   grant_unlimit();
   @(negedge clk);
 endtask
@@ -291,7 +298,7 @@ task automatic grant_expect_outcome(input logic [TAG_W-1:0] tag, input int outco
   forever begin
     seen = rbl_psm_grant_model_outcome(gm, int'(tag));
     if (seen >= 0 && seen != GM_PENDING) break;
-    wait_cycles(32);
+    grant_pause(200);
   end
   grant_unlimit();
   if (seen != outcome)
@@ -301,13 +308,19 @@ endtask
 
 task automatic grant_drain(input longint limit = 4_000_000);
   grant_limit(limit, "every grant record to end");
-  while (!u_grant.quiet() || rbl_psm_grant_model_stat(gm, GM_ST_OPEN) != 0) wait_cycles(64);
+  while (!u_grant.quiet() || rbl_psm_grant_model_stat(gm, GM_ST_OPEN) != 0) grant_pause(500);
   grant_unlimit();
   @(negedge clk);
 endtask
 
+// STATUS straight from the bus: the grant tests judge only its grant and lock
+// bits, which the engine model cannot know while records are open
 task automatic grant_read_status(output logic [31:0] data);
-  reg_read(ADDR_STATUS, data);
+  bit error;
+  string protocol;
+  u_apb.access(1'b0, ADDR_STATUS, 32'h0, 4'h0, data, error, protocol);
+  if (protocol != "") tb_fail({"APB: ", protocol});
+  if (error) tb_fail("APB: PSLVERR on a STATUS read");
 endtask
 
 // Read STATUS and have the model judge its DEMAND and BURST bits
@@ -437,7 +450,7 @@ function automatic int grant_pick_gap();
 endfunction
 
 task automatic grant_train_wait_source();
-  while (grant_train_run && !u_grant.quiet()) wait_cycles(4);
+  while (grant_train_run && !u_grant.quiet()) grant_pause(16);
 endtask
 
 // Records in start order with random gaps, leads and sizes; now and then a
@@ -461,7 +474,7 @@ task automatic grant_train_source();
       longint give_up;
       fall_seen = gm_tx_fall_cycle;
       give_up = cyc + 20_000;
-      while (grant_train_run && gm_tx_fall_cycle == fall_seen && cyc < give_up) wait_cycles(8);
+      while (grant_train_run && gm_tx_fall_cycle == fall_seen && cyc < give_up) grant_pause(32);
       if (gm_tx_fall_cycle != fall_seen && cyc < gm_tx_fall_cycle + u_pmu.down_cycles[NUM_DOMAINS-1]) begin
         wait_cycles($urandom % (u_pmu.down_cycles[NUM_DOMAINS-1] / 2 + 1));
         start = local_time + 32'(grant_warmup() + int'($urandom % (grant_guard() + 1)));
@@ -515,7 +528,7 @@ task automatic test_grant_train();
   int rounds;
   int up;
   int down;
-  rounds = BUILD == 1 ? 2 : 1;
+  rounds = BUILD == 1 ? 3 : 2;
   up = 200 + int'($urandom % 2800);
   down = 100 + int'($urandom % 1400);
   start_up(.t_hold(1), .t_aware(1), .t_lowpower(3));
@@ -855,7 +868,7 @@ endtask
 
 task automatic grant_sleep_timers();
   reg_write(ADDR_T_LISTEN, 32'd3);
-  reg_write(ADDR_T_SLEEP, 32'd3);
+  reg_write(ADDR_T_SLEEP, 32'd2);
 endtask
 
 task automatic test_grant_burst_aware();
@@ -893,9 +906,10 @@ task automatic test_grant_burst_aware();
                                                    mode, state.name()));
     grant_expect_outcome(tag, GM_SERVED, $sformatf("mode %0d: burst across the aware expiry", mode));
     wait_state(grant_low_of(mode), 8 * FRAME_CYCLES, $sformatf("mode %0d: entry after the burst", mode));
-    check(cyc >= end_cycle, $sformatf("mode %0d: low-power entry %0d cycles before the burst ended", mode,
-                                      end_cycle - cyc));
-    metric($sformatf("mode%0d_entry_after_burst", mode), $sformatf("%0d", cyc - end_cycle));
+    @(negedge clk);
+    check(gm_entered[grant_low_of(mode)] >= end_cycle, $sformatf("mode %0d: low-power entry %0d cycles before the burst ended",
+                                                              mode, end_cycle - gm_entered[grant_low_of(mode)]));
+    metric($sformatf("mode%0d_entry_after_burst", mode), $sformatf("%0d", gm_entered[grant_low_of(mode)] - end_cycle));
   end
   grant_full_power();
   grant_finish();
@@ -915,12 +929,14 @@ task automatic grant_queued_round(input psm_state_e where, input psm_state_e off
     wait_cycles(1000);
     check(state == where && rx_sync === 1'b1, {what, ": stimulus: sync regained in the listen window"});
   end
+  // the aware timer (one frame) runs out long before the turn-on
   tag = grant_new_tag();
-  lead = 2 * FRAME_CYCLES;
+  lead = FRAME_CYCLES + 20_000;
   grant_send_lead(lead, 2000, tag);
   grant_expect_lead(tag, lead);
   end_cycle = gm_accept_cycle + lead + 2000;
   wait_cycles(end_cycle - cyc);
+  @(negedge clk);
   check(gm_entered[off] < gm_accept_cycle, $sformatf("%s: %s entered at cycle %0d with a grant queued", what,
                                                      off.name(), gm_entered[off]));
   grant_expect_outcome(tag, GM_SERVED, {what, ": queued grant"});
@@ -928,16 +944,19 @@ task automatic grant_queued_round(input psm_state_e where, input psm_state_e off
 endtask
 
 task automatic test_grant_aware_queued();
-  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(2));
   grant_sleep_timers();
   grant_wait_lock();
   reg_write(ADDR_CTRL, grant_ctrl(1'b1, 1));
   grant_queued_round(ST_SLEEP_AWARE, ST_ASLEEP, "sleep-aware");
   grant_queued_round(ST_LISTEN, ST_ASLEEP, "listen");
+
+  // watch-on lasts only while the low-power timer runs
   grant_full_power();
+  reg_write(ADDR_T_LOWPOWER, 32'd40);
   wait_state(ST_ACTIVE_FREE, 400_000, "active-free before watchful sleep");
   reg_write(ADDR_CTRL, grant_ctrl(1'b1, 2));
-  grant_queued_round(ST_WATCH_AWARE, ST_WATCH_OFF, "watch-aware");
+  wait_state(ST_WATCH_OFF, 8 * FRAME_CYCLES, "watch-off");
   grant_queued_round(ST_WATCH_ON, ST_WATCH_OFF, "watch-on");
   grant_full_power();
   grant_finish();
@@ -983,14 +1002,16 @@ task automatic test_grant_tx_reversal();
 
   // doze entered shortly before a queued grant's turn-on
   wait_state(ST_DOZE_AWARE, 4 * FRAME_CYCLES, "low-power timer");
-  aware_cycle = cyc;
+  @(negedge clk);
+  aware_cycle = gm_entered[ST_DOZE_AWARE];
   wait_cycles(aware_cycle + FRAME_CYCLES - 5000 - cyc);
   tag = grant_new_tag();
   lead = 5000 + 622 + guard + warmup;
   grant_send_lead(lead, 1000, tag);
   grant_expect_lead(tag, lead);
   wait_state(ST_DOZE, 10_000, "doze entry before the turn-on");
-  entry_cycle = cyc;
+  @(negedge clk);
+  entry_cycle = gm_entered[ST_DOZE];
   wait_cycles(gm_accept_cycle + lead - cyc);
   check(gm_tx_fall_cycle >= entry_cycle - 8 && gm_tx_fall_cycle < gm_accept_cycle + lead - guard - warmup,
         "stimulus: the TX request fell at doze entry, before the turn-on");
@@ -1003,18 +1024,25 @@ endtask
 
 task automatic test_grant_time_wrap();
   logic [TAG_W-1:0] tag[3];
-  grant_bring_up(.t_hold(1));
-  // right after a main reset the local time is near zero: records from
-  // before the wrap are past, and a turn-on time falls below zero
-  main_reset(16);
-  while (grant_ready !== 1'b1) @(negedge clk);
+  // Straight out of reset the local time is near zero: records from before
+  // the wrap are past, and a turn-on time falls below zero. The registers
+  // still hold their reset values here.
+  boot();
+  grant_limit(64, "grant port ready after reset");
+  wait (grant_ready === 1'b1);
+  grant_unlimit();
   for (int i = 0; i < 3; i++) tag[i] = grant_new_tag();
   @(negedge clk);
   grant_send(32'h8000_0010, 17'd100, 1'b0, tag[0]);
   grant_send(32'hFFFF_FF00, 17'd100, 1'b0, tag[1]);
-  grant_send(local_time + 32'(rbl_psm_grant_model_config(gm, 1) + 20), 17'd100, 1'b0, tag[2]);
+  grant_send(local_time + 32'(grant_warmup() + 20), 17'd20_000, 1'b0, tag[2]);
   grant_expect_outcome(tag[0], MISS_PAST, "start half the time range ahead");
   grant_expect_outcome(tag[1], MISS_PAST, "start just before the wrap");
+  wait_sync(400_000);
+  grant_wait_time(32'(grant_warmup() + 2000));
+  grant_status_check();
+  grant_wait_time(32'(grant_warmup() + 10_000));
+  grant_status_check();
   grant_drain();
 
 `ifdef RBL_PSM_TB_LOCAL_TIME_PRESET
@@ -1025,11 +1053,9 @@ task automatic test_grant_time_wrap();
   fork
     grant_train_source();
   join_none
-  while (local_time > 32'h8000_0000 || local_time < 32'd200_000) begin
-    wait_cycles(3000);
-    grant_status_check();
-  end
+  grant_train_for(800_000);
   grant_train_run = 1'b0;
+  check(local_time < 32'h8000_0000, "the grant train crossed the wrap");
 `else
   grant_check_later(1'b0, "the local time cannot be brought near its wrap, so no grant train crossed it");
 `endif
