@@ -116,7 +116,15 @@ typedef struct {
   int sw_pulse;
   int sync_r;
   int fs_r;
+  int sync_r2;
+  int fs_r2;
   int strobe_taken;
+  long long last_strobe_cycle;
+  int hand_pulse;
+  int port_busy;
+  int port_type;
+  int port_forgotten;
+  int port_is_resend;
 
   /* engine */
   int state;
@@ -137,8 +145,6 @@ typedef struct {
   int pending;
   int pending_type;
   long long pending_cycle;
-  int next_valid;
-  int next_type;
   int last_ack;
   int replaced_type;
   long long replaced_cycle;
@@ -280,14 +286,8 @@ static int target_of(int st) {
   }
 }
 
-/*
- * A timer expires in the cycle after its N-th strobe, as N = 0 expires in the
- * cycle after the start: the strobe counts at the edge that ends its cycle.
- */
-static int timer_expired(int rem, int strobe) {
-  (void)strobe;
-  return rem == 0;
-}
+/* A timer expires in the cycle of its N-th strobe after the cycle it was started in */
+static int timer_expired(int rem, int strobe) { return rem == 0 || (rem == 1 && strobe); }
 
 static int timer_next(int rem, int strobe) { return (strobe && rem > 0) ? rem - 1 : rem; }
 
@@ -373,6 +373,8 @@ static void reset_state(mstate *s) {
   s->resend_cycle = -100;
   s->fail_type = NO_TYPE;
   s->offer_type = NO_TYPE;
+  s->hand_pulse = NO_TYPE;
+  s->last_strobe_cycle = -1000000;
   s->irq_care = 0xFFu;
   for (i = 0; i < 8; i++) s->irq_set_cycle[i] = -100;
   for (i = 0; i < RBL_NUM_COUNTERS; i++) s->cnt_inc_cycle[i] = -100;
@@ -476,35 +478,25 @@ static void apb_write(rbl_psm_model *m, mstate *s, int addr, uint32_t data, int 
 /* ---------------------------------------------------------------------- */
 /* Negotiation: hand-over of a new request from the engine */
 
-static void hand_over_now(mstate *s, int type);
-
 /*
- * A request already on the port stays there until the PLOAM engine takes it,
- * as every valid/ready source must hold its payload. A new request meanwhile
- * waits behind it and acts once it has gone in flight.
+ * A new request from the engine. A request already on the port cannot be
+ * withdrawn: if it is replaced or superseded it is still sent and then
+ * forgotten, so nothing of it stays in flight.
  */
-static void hand_over(mstate *s, int type, int presenting) {
+static void hand_over(mstate *s, int type, int same_edge_transfer) {
   s->last_ack = NO_TYPE;
   s->handover_cycle = s->cycle;
-  if (presenting && s->pending && !s->inflight) {
-    s->next_valid = 1;
-    s->next_type = type;
-    return;
-  }
-  hand_over_now(s, type);
-}
-
-static void hand_over_now(mstate *s, int type) {
   if (s->inflight && s->inflight_type != type) {
-    /* a transfer at this same edge may or may not have gone out first */
-    if (s->transfer_cycle == s->cycle)
+    if (same_edge_transfer)
       count_maybe(s, RBL_CNT_REQ_SUPERSEDE);
     else
       count_inc(s, RBL_CNT_REQ_SUPERSEDE);
+    if (s->port_busy && s->port_is_resend) s->port_forgotten = 1;
     s->inflight = 0;
     s->inflight_type = NO_TYPE;
     s->resend_due = 0;
   }
+  if (s->port_busy && !s->port_is_resend) s->port_forgotten = 1;
   if (s->pending && s->pending_type != type) {
     s->replaced_type = s->pending_type;
     s->replaced_cycle = s->cycle;
@@ -535,7 +527,7 @@ static unsigned open_choices(const rbl_psm_model *m, const mstate *s, const int 
   unsigned open = 0;
   (void)m;
   if (!in[RBL_IN_RST_N] || s->in_reset) return 0;
-  if (!s->sync_r && in[RBL_IN_STROBE_OOS] == RBL_STROBE_WINDOW && !s->strobe_taken) open |= 1u << CH_STROBE;
+  if (!s->sync_r2 && in[RBL_IN_STROBE_OOS] == RBL_STROBE_WINDOW && !s->strobe_taken) open |= 1u << CH_STROBE;
   if (hint(in, RBL_HINT_ARMED) == RBL_XX) open |= 1u << CH_ARMED;
   if (hint(in, RBL_HINT_LOCK) == RBL_XX && s->lock_strobes >= (int)((rw_value(s, A_EST_LOCK) >> 16) & 0xFF))
     open |= 1u << CH_LOCK;
@@ -544,7 +536,6 @@ static unsigned open_choices(const rbl_psm_model *m, const mstate *s, const int 
   if (hint(in, RBL_HINT_BURST) == RBL_XX) open |= 1u << CH_BURST;
   if (hint(in, RBL_HINT_QUEUED) == RBL_XX) open |= 1u << CH_QUEUED;
   if (s->fail_window > 1 || (s->inflight && !s->resend_due)) open |= 1u << CH_FAIL;
-  if (s->sw_pulse) open |= 1u << CH_SW_ENTRY;
   return open;
 }
 
@@ -569,21 +560,26 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
   }
   if (s->in_reset) s->in_reset = 0;
 
-  /* frame strobe of the cycle that ends here */
-  if (s->sync_r) {
-    strobe = s->fs_r;
+  /*
+   * Frame strobe of the cycle that ends here: two cycles after the port's
+   * frame sync while in sync, a flywheel window otherwise, and never two
+   * strobes within half a frame.
+   */
+  if (s->sync_r2) {
+    strobe = s->fs_r2 && s->cycle - 1 - s->last_strobe_cycle >= 38880;
     s->strobe_taken = 0;
   } else if (in[RBL_IN_STROBE_OOS] == RBL_STROBE_NONE) {
     strobe = 0;
     s->strobe_taken = 0;
-  } else if (s->strobe_taken) {
+  } else if (s->strobe_taken || s->cycle - 1 - s->last_strobe_cycle < 38880) {
     strobe = 0;
   } else if (in[RBL_IN_STROBE_OOS] == RBL_STROBE_WINDOW_END) {
     strobe = 1;
   } else {
     strobe = (choice >> CH_STROBE) & 1;
   }
-  if (!s->sync_r && strobe) s->strobe_taken = 1;
+  if (!s->sync_r2 && strobe) s->strobe_taken = 1;
+  if (strobe) s->last_strobe_cycle = s->cycle - 1;
 
   /* engine inputs */
   ps_en = s->ctrl & 1;
@@ -621,6 +617,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
             s->inflight = 0;
             s->inflight_type = NO_TYPE;
             if (s->resend_due) s->resend_cycle = s->cycle;
+            if (s->port_busy && s->port_is_resend) s->port_forgotten = 1;
             s->resend_due = 0;
           } else {
             count_inc(s, RBL_CNT_ACK_MISMATCH);
@@ -640,9 +637,43 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
           s->resend_due = 0;
           s->pending = 0;
           s->pending_type = NO_TYPE;
-          s->next_valid = 0;
+          if (s->port_busy) s->port_forgotten = 1;
           last_ack = NO_TYPE;
           break;
+      }
+    }
+
+    /* the engine's request pulse of the cycle that ends here, and the port transfer */
+    {
+      int transfer = in[RBL_IN_REQ_VALID] && in[RBL_IN_REQ_READY];
+      int type = in[RBL_IN_REQ_TYPE] & 3;
+      if (transfer) {
+        s->transfer_cycle = s->cycle;
+        if (s->port_busy && s->port_forgotten) {
+          /* sent and forgotten */
+        } else if (s->inflight && s->resend_due && type == s->inflight_type) {
+          s->sends++;
+          s->resend_due = 0;
+          s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
+        } else if (s->pending && !s->inflight && type == s->pending_type) {
+          s->inflight = 1;
+          s->inflight_type = type;
+          s->sends = 1;
+          s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
+          s->pending = 0;
+          s->pending_type = NO_TYPE;
+        }
+        s->port_busy = 0;
+        s->port_forgotten = 0;
+      } else if (in[RBL_IN_REQ_VALID] && !s->port_busy) {
+        s->port_busy = 1;
+        s->port_type = type;
+        s->port_forgotten = 0;
+        s->port_is_resend = s->inflight && s->resend_due && type == s->inflight_type;
+      }
+      if (s->hand_pulse != NO_TYPE) {
+        hand_over(s, s->hand_pulse, transfer);
+        s->hand_pulse = NO_TYPE;
       }
     }
 
@@ -691,7 +722,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
       } else if (mode != 3) {
         int ok = ps_en && ((s->mask >> mode) & 1) && !traffic;
         if (mode != 0) ok = ok && lock && !tbf;
-        if (ok && s->sw_pulse && !((choice >> CH_SW_ENTRY) & 1)) ok = 0;
+        if (s->sw_pulse) ok = 0;
         if (ok) {
           next = mode == 0 ? RBL_ST_DOZE_AWARE : mode == 1 ? RBL_ST_SLEEP_AWARE : RBL_ST_WATCH_AWARE;
           s->aware = (int)rw_value(s, A_T_AWARE);
@@ -784,9 +815,6 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
               s->aware = (int)rw_value(s, A_T_AWARE);
             } else if (listen_exp && !burst && !queued && armed) {
               next = RBL_ST_WATCH_OFF;
-              /* whether a further interval counts as an entry is left open */
-              count_maybe(s, RBL_CNT_ENTRY_WATCH);
-              irq_maybe(s, RBL_IRQ_ENTRY);
             }
             break;
           default:
@@ -808,46 +836,11 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
     s->last_ack = last_ack;
   }
 
-  /* transfer on the request port in the cycle that ends here */
-  if (in[RBL_IN_REQ_VALID] && in[RBL_IN_REQ_READY]) {
-    int type = in[RBL_IN_REQ_TYPE] & 3;
-    s->transfer_cycle = s->cycle;
-    if (s->pending && !s->inflight && type == s->pending_type) {
-      s->inflight = 1;
-      s->inflight_type = type;
-      s->sends = 1;
-      s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
-      s->pending = 0;
-      s->pending_type = NO_TYPE;
-      if (s->next_valid) {
-        s->next_valid = 0;
-        hand_over_now(s, s->next_type);
-      }
-    } else if (s->pending && type == s->replaced_type && s->cycle - s->replaced_cycle <= 2) {
-      /* the old request went out before the design took the new one */
-      s->inflight = 1;
-      s->inflight_type = type;
-      s->sends = 1;
-      s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
-      if (type != s->pending_type) {
-        count_inc(s, RBL_CNT_REQ_SUPERSEDE);
-        s->inflight = 0;
-        s->inflight_type = NO_TYPE;
-        if (s->cnt_lo[RBL_CNT_REQ_SUPERSEDE] > 0) s->cnt_lo[RBL_CNT_REQ_SUPERSEDE]--;
-      }
-    } else if (s->inflight && s->resend_due && type == s->inflight_type) {
-      s->sends++;
-      s->resend_due = 0;
-      s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
-    }
-    /* anything else is reported by the port check */
-  }
-
-  if (hand != NO_TYPE)
-    hand_over(s, hand, in[RBL_IN_REQ_VALID] && !(in[RBL_IN_REQ_VALID] && in[RBL_IN_REQ_READY]));
+  /* the request pulse is in the first cycle of the new state */
+  s->hand_pulse = hand;
 
   /* lock and estimator bookkeeping */
-  if (s->sync_r && s->fs_r) {
+  if (s->sync_r2 && s->fs_r2) {
     if (s->lock_strobes < 1000000) s->lock_strobes++;
     s->ratio_known = 0;
     s->est_err_known = 0;
@@ -878,6 +871,8 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
   s->evt_ack_type = in[RBL_IN_OLT_ACK_TYPE] & 3;
   s->forced_r = in[RBL_IN_GRANT_VALID] && in[RBL_IN_GRANT_FORCED] && !s->grant_held;
   s->grant_held = in[RBL_IN_GRANT_VALID] && !in[RBL_IN_GRANT_READY];
+  s->sync_r2 = s->sync_r;
+  s->fs_r2 = s->fs_r;
   s->sync_r = in[RBL_IN_RX_SYNC] & 1;
   s->fs_r = in[RBL_IN_FRAME_SYNC] & 1;
   s->sw_pulse = 0;
@@ -893,7 +888,9 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
   /* what the request port should offer from the next cycle */
   {
     int offer = NO_TYPE;
-    if (s->pending && !s->inflight)
+    if (s->port_busy)
+      offer = s->port_type;
+    else if (s->pending && !s->inflight)
       offer = s->pending_type;
     else if (s->inflight && s->resend_due)
       offer = s->inflight_type;
@@ -915,6 +912,12 @@ static void check_req_port(rbl_psm_model *m, const int *in) {
   int offer = s->offer_type;
 
   if (!m->opt[RBL_OPT_CHECK_REQ]) return;
+  if (s->port_busy && (!valid || type != s->port_type)) {
+    char d[64];
+    snprintf(d, sizeof d, "%d", s->port_type);
+    model_fail(m, "request of type %s withdrawn or changed on the port (valid %lld, type %lld)", d, valid, type);
+    return;
+  }
   if (valid) {
     int ok = 0;
     if (offer == type) ok = 1;
@@ -1317,19 +1320,6 @@ int rbl_psm_model_step(void *handle, const int *in) {
 
   /* the request port in the cycle that ends here */
   if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N]) check_req_port(m, in);
-
-  /* unexpected transfers */
-  if (m->cur.started && !m->cur.in_reset && in[RBL_IN_REQ_VALID] && in[RBL_IN_REQ_READY] &&
-      m->opt[RBL_OPT_CHECK_REQ]) {
-    mstate *s = &m->cur;
-    int type = in[RBL_IN_REQ_TYPE] & 3;
-    int ok = (s->pending && !s->inflight && s->pending_type == type) ||
-             (s->pending && s->replaced_type == type && s->cycle + 1 - s->replaced_cycle <= 2) ||
-             (s->inflight && s->resend_due && s->inflight_type == type) ||
-             (s->dropped_type == type && s->cycle + 1 - s->dropped_cycle <= m->opt[RBL_OPT_REQ_LATENCY]) ||
-             (s->cycle + 1 - s->resend_cycle <= m->opt[RBL_OPT_REQ_LATENCY]);
-    if (!ok) model_fail(m, "request of type %s sent with nothing to send (%lld, %lld)", "", type, s->pending_type);
-  }
 
   /* power request walk of the previous edge */
   if (m->opt[RBL_OPT_CHECK_PWR] && m->cur.started && in_prev && in_prev2)
