@@ -13,8 +13,8 @@
  * cycle is taken as certain only when it holds DECIDE cycles either side.
  */
 #define DECIDE 3
-#define ACCEPT_REPORT 8   /* a miss decided at acceptance, at the earliest this late */
-#define START_REPORT 4    /* a miss decided at the start */
+#define ACCEPT_REPORT 8   /* cycles a miss decided at acceptance may take to be reported */
+#define START_REPORT 4    /* cycles a miss decided at the start may take */
 #define QUEUE_SLACK 8     /* a record may leave the queue this long after its outcome */
 #define FLAG_SLACK 8      /* demand, burst and queued may lag their rule by this much */
 #define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
@@ -41,6 +41,9 @@ enum {
 #define RST_GUARD 64u
 #define RST_WARMUP 31200u
 #define RST_GAP 62208u
+
+/* Flag values; doubt where a record's own outcome is not yet known */
+enum { FLAG_LOW = 0, FLAG_HIGH = 1, FLAG_DOUBT = 2 };
 
 /* Decision on the lead rule */
 enum { LEAD_NO = 0, LEAD_YES = 1, LEAD_DOUBT = 2, LEAD_WAIT = 3 };
@@ -127,7 +130,6 @@ typedef struct {
   int nstatus;
   entry_check_t entry[PENDING_MAX];
   int nentry;
-  int faults;
 
   /* newest record of each tag, kept after the record itself is purged */
   signed char tag_outcome[65536];
@@ -298,17 +300,16 @@ static unsigned start_outcomes(const model_t *m, const record_t *r) {
 }
 
 /* ------------------------------------------------------------------------ */
-/* Demand, burst-in-progress and queued, exactly as the rules give them, with
- * RBL_GM_XX where a record's own outcome is still in doubt */
+/* Demand, burst-in-progress and queued, exactly as the rules give them */
 
 static int merge(int a, int b) {
-  if (a == RBL_GM_X1 || b == RBL_GM_X1) return RBL_GM_X1;
-  if (a == RBL_GM_XX || b == RBL_GM_XX) return RBL_GM_XX;
-  return RBL_GM_X0;
+  if (a == FLAG_HIGH || b == FLAG_HIGH) return FLAG_HIGH;
+  if (a == FLAG_DOUBT || b == FLAG_DOUBT) return FLAG_DOUBT;
+  return FLAG_LOW;
 }
 
 static int demand_exact(const model_t *m, long long t) {
-  int v = RBL_GM_X0, i;
+  int v = FLAG_LOW, i;
   const record_t *p = NULL;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
@@ -316,12 +317,12 @@ static int demand_exact(const model_t *m, long long t) {
     if (r->accept_step >= t) break;
     if (acceptance_miss(r)) continue;
     doubt = schedule_doubt(r);
-    here = doubt ? RBL_GM_XX : RBL_GM_X1;
+    here = doubt ? FLAG_DOUBT : FLAG_HIGH;
 
     /* its own span; after a miss at the start the design may stop early */
     if (t >= r->on_step && t < r->end_step) {
       if (r->miss_seen && t >= r->miss_step)
-        v = merge(v, RBL_GM_XX);
+        v = merge(v, FLAG_DOUBT);
       else
         v = merge(v, here);
     }
@@ -332,9 +333,9 @@ static int demand_exact(const model_t *m, long long t) {
       int near = r->accept_step >= p->end_step - 2 || (away >= (long long)m->gap - 2 && away <= (long long)m->gap + 2);
       int bridge;
       if (near || doubt || schedule_doubt(p) || p->miss_seen)
-        bridge = RBL_GM_XX;
+        bridge = FLAG_DOUBT;
       else
-        bridge = away <= (long long)m->gap ? RBL_GM_X1 : RBL_GM_X0;
+        bridge = away <= (long long)m->gap ? FLAG_HIGH : FLAG_LOW;
       v = merge(v, bridge);
     }
     p = r;
@@ -343,29 +344,29 @@ static int demand_exact(const model_t *m, long long t) {
 }
 
 static int burst_exact(const model_t *m, long long t) {
-  int v = RBL_GM_X0, i;
+  int v = FLAG_LOW, i;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
     if (r->accept_step >= t) break;
     if (r->miss_seen && t > r->miss_step) continue;
     if (t < r->on_step || t >= r->end_step) continue;
-    v = merge(v, (acceptance_miss(r) || schedule_doubt(r)) ? RBL_GM_XX : RBL_GM_X1);
+    v = merge(v, (acceptance_miss(r) || schedule_doubt(r)) ? FLAG_DOUBT : FLAG_HIGH);
   }
   return v;
 }
 
 static int queued_exact(const model_t *m, long long t) {
-  int v = RBL_GM_X0, i;
+  int v = FLAG_LOW, i;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
     if (r->accept_step >= t) break;
     if (r->miss_seen && t > r->miss_step) continue;
     if (acceptance_miss(r) || schedule_doubt(r)) {
-      v = merge(v, RBL_GM_XX);
+      v = merge(v, FLAG_DOUBT);
     } else if (t < r->start_step) {
-      v = merge(v, RBL_GM_X1);
+      v = merge(v, FLAG_HIGH);
     } else if (t < r->end_step) {
-      v = merge(v, RBL_GM_XX); /* may leave the queue at its start */
+      v = merge(v, FLAG_DOUBT); /* may leave the queue at its start */
     }
   }
   return v;
@@ -377,9 +378,9 @@ typedef int (*flag_fn)(const model_t *, long long);
 static int known_over(const model_t *m, flag_fn fn, long long a, long long b) {
   int first = fn(m, a);
   long long t;
-  if (first == RBL_GM_XX) return RBL_GM_XX;
+  if (first == FLAG_DOUBT) return FLAG_DOUBT;
   for (t = a + 1; t <= b; t++)
-    if (fn(m, t) != first) return RBL_GM_XX;
+    if (fn(m, t) != first) return FLAG_DOUBT;
   return first;
 }
 
@@ -507,7 +508,7 @@ static int record_step(model_t *m, record_t *r) {
   if (!r->decided && n == r->start_step + DECIDE) {
     r->expect = start_outcomes(m, r);
     if (r->lead_state == LEAD_DOUBT) r->expect |= 1u << RBL_GM_LEAD;
-    r->reachable = !m->faults && r->order_or_past < 0 && r->lead >= 0 && (uint32_t)r->lead >= r->warmup &&
+    r->reachable = r->order_or_past < 0 && r->lead >= 0 && (uint32_t)r->lead >= r->warmup &&
                    r->allowed_at_accept && !r->sync_broken;
     if (settle(m, r)) return 1;
   }
@@ -555,9 +556,9 @@ static int check_entries(model_t *m) {
       m->entry[j++] = *e;
       continue;
     }
-    if (!bad && known_over(m, burst_exact, t - FLAG_SLACK, t + FLAG_SLACK) == RBL_GM_X1)
+    if (!bad && known_over(m, burst_exact, t - FLAG_SLACK, t + FLAG_SLACK) == FLAG_HIGH)
       bad = fail(m, "low-power entry (state %d) at step %lld during a burst in progress", e->state, e->step);
-    if (!bad && e->receiver_off && known_over(m, queued_exact, t - FLAG_SLACK, t + FLAG_SLACK) == RBL_GM_X1)
+    if (!bad && e->receiver_off && known_over(m, queued_exact, t - FLAG_SLACK, t + FLAG_SLACK) == FLAG_HIGH)
       bad = fail(m, "receiver-off entry (state %d) at step %lld with a grant queued", e->state, e->step);
   }
   m->nentry = j;
@@ -574,9 +575,9 @@ static int check_doze(model_t *m) {
   }
   want = known_over(m, demand_exact, e - FLAG_SLACK, e + FLAG_SLACK);
   h = hist_at(m, e);
-  if (want == RBL_GM_X1 && h->tx_req == 0)
+  if (want == FLAG_HIGH && h->tx_req == 0)
     return fail(m, "doze with transmitter demand at step %lld, but no TX request is high", e);
-  if (want == RBL_GM_X0 && h->tx_req == m->tx_domains)
+  if (want == FLAG_LOW && h->tx_req == m->tx_domains)
     return fail(m, "doze without transmitter demand at step %lld, but every TX request is high", e);
   return 0;
 }
@@ -593,11 +594,11 @@ static int check_status(model_t *m) {
     }
     if (bad) continue;
     want = known_over(m, burst_exact, a, b);
-    if (want != RBL_GM_XX && want != c->burst)
+    if (want != FLAG_DOUBT && want != c->burst)
       bad = fail(m, "STATUS.BURST read %d in steps %lld..%lld, expected %d", c->burst, c->first, c->last, want);
     if (!bad && seen_over(m, a, b, F_ALLOWED) == 2) {
       want = known_over(m, demand_exact, a, b);
-      if (want != RBL_GM_XX && want != c->demand)
+      if (want != FLAG_DOUBT && want != c->demand)
         bad = fail(m, "STATUS.DEMAND read %d in steps %lld..%lld, expected %d", c->demand, c->first, c->last, want);
     }
   }
@@ -703,7 +704,6 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   h->sync = in[RBL_GM_IN_RX_SYNC] != 0;
   h->acked = in[RBL_GM_IN_TX_ACKED] != 0;
   h->tx_req = in[RBL_GM_IN_TX_REQ];
-  m->faults = in[RBL_GM_IN_FAULTS] != 0;
 
   if (!in[RBL_GM_IN_RST_N]) {
     if (!m->in_reset || m->nrec) model_reset(m);
@@ -761,10 +761,6 @@ void rbl_psm_grant_model_status_read(void *handle, long long first, long long la
   m->status[m->nstatus].burst = burst;
   m->nstatus++;
 }
-
-int rbl_psm_grant_model_demand(void *handle, long long step) { return demand_exact((model_t *)handle, step); }
-int rbl_psm_grant_model_burst(void *handle, long long step) { return burst_exact((model_t *)handle, step); }
-int rbl_psm_grant_model_queued(void *handle, long long step) { return queued_exact((model_t *)handle, step); }
 
 int rbl_psm_grant_model_outcome(void *handle, int tag) { return ((model_t *)handle)->tag_outcome[tag & 0xFFFF]; }
 

@@ -45,7 +45,6 @@ enum {
   RBL_GM_IN_APB_ADDR,
   RBL_GM_IN_APB_WDATA,
   RBL_GM_IN_APB_STRB,
-  RBL_GM_IN_FAULTS,     /* power faults injected, so no grant counts as reachable */
   RBL_GM_IN_WORDS
 };
 
@@ -66,9 +65,6 @@ enum {
 };
 #define RBL_GM_NUM_STATS (RBL_GM_ST_MISS_BASE + 6)
 
-/* Three-valued expectation */
-enum { RBL_GM_X0 = 0, RBL_GM_X1 = 1, RBL_GM_XX = 2 };
-
 void *rbl_psm_grant_model_new(int grant_depth, int tx_domains);
 void rbl_psm_grant_model_free(void *handle);
 
@@ -84,11 +80,6 @@ long long rbl_psm_grant_model_now(void *handle);
  * bits are compared with the expectation once the model has passed last.
  */
 void rbl_psm_grant_model_status_read(void *handle, long long first, long long last, int demand, int burst);
-
-/* Expected transmitter demand, burst-in-progress and queued flags at a past step */
-int rbl_psm_grant_model_demand(void *handle, long long step);
-int rbl_psm_grant_model_burst(void *handle, long long step);
-int rbl_psm_grant_model_queued(void *handle, long long step);
 
 /* Outcome of the newest record with this tag, RBL_GM_PENDING while open, -1 if none or lost to a reset */
 int rbl_psm_grant_model_outcome(void *handle, int tag);

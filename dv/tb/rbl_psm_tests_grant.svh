@@ -4,7 +4,7 @@
 // Grant model
 
 import "DPI-C" function chandle rbl_psm_grant_model_new(input int grant_depth, input int tx_domains);
-import "DPI-C" function int rbl_psm_grant_model_step(input chandle handle, input int in_words[20]);
+import "DPI-C" function int rbl_psm_grant_model_step(input chandle handle, input int in_words[19]);
 import "DPI-C" function string rbl_psm_grant_model_message(input chandle handle);
 import "DPI-C" function longint rbl_psm_grant_model_now(input chandle handle);
 import "DPI-C" function void rbl_psm_grant_model_status_read(input chandle handle, input longint first,
@@ -38,8 +38,7 @@ localparam int GM_IN_APB_WRITE = 15;
 localparam int GM_IN_APB_ADDR = 16;
 localparam int GM_IN_APB_WDATA = 17;
 localparam int GM_IN_APB_STRB = 18;
-localparam int GM_IN_FAULTS = 19;
-localparam int GM_IN_WORDS = 20;
+localparam int GM_IN_WORDS = 19;
 
 localparam int GM_SERVED = 6;
 localparam int GM_PENDING = 7;
@@ -70,7 +69,6 @@ logic [NUM_DOMAINS-1:0] gm_ack_d1 = '0;
 logic [NUM_DOMAINS-1:0] gm_ack_d2 = '0;
 logic [NUM_DOMAINS-1:0] gm_req_prev = '0;
 psm_state_e gm_state_prev = ST_ACTIVE_HELD;
-bit gm_faults = 1'b0;
 
 // Cycles of the latest events at the ports, in the testbench's numbering:
 // the cycle that ends at the edge where a value is sampled
@@ -137,7 +135,6 @@ always @(posedge clk) begin
   gm_in[GM_IN_APB_ADDR] = int'(paddr);
   gm_in[GM_IN_APB_WDATA] = int'(pwdata);
   gm_in[GM_IN_APB_STRB] = int'(pstrb);
-  gm_in[GM_IN_FAULTS] = int'(gm_faults);
   rc = rbl_psm_grant_model_step(gm, gm_in);
   if (rc != 0) begin
     rbl_psm_grant_model_dump(gm);
@@ -399,10 +396,11 @@ task automatic grant_finish();
   metric("reachable_not_served", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_REACH_NOT_SERVED)));
   metric("guard_checked", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_GUARD_CHECKED)));
   metric("guard_missed", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_GUARD_MISSED)));
-  $display("misses by reason: order %0d, past %0d, lead %0d, state %0d, late %0d, sync %0d",
+  $display("misses by reason: order %0d, past %0d, lead %0d, state %0d, late %0d, sync %0d; %0d lost to a reset",
            rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 0), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 1),
            rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 2), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 3),
-           rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 4), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 5));
+           rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 4), rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + 5),
+           rbl_psm_grant_model_stat(gm, GM_ST_DROPPED));
   if (int'(served) != rbl_psm_grant_model_stat(gm, GM_ST_SERVED))
     tb_fail($sformatf("served counter %0d, the model counts %0d grants without a miss", served,
                       rbl_psm_grant_model_stat(gm, GM_ST_SERVED)));
