@@ -603,6 +603,8 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
   mask_new = s->mask;
   {
     int last_ack = s->last_ack;
+    /* a request pulse in this cycle means one was handed over since the acknowledgment */
+    int engine_ack = s->hand_pulse != NO_TYPE ? NO_TYPE : s->last_ack;
     if (s->evt_valid) {
       switch (s->evt_event) {
         case RBL_OLT_ALLOW_ON:
@@ -674,6 +676,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
       if (s->hand_pulse != NO_TYPE) {
         hand_over(s, s->hand_pulse, transfer);
         s->hand_pulse = NO_TYPE;
+        last_ack = NO_TYPE;
       }
     }
 
@@ -763,7 +766,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
         int listen_exp = timer_expired(s->listen, strobe);
         switch (st) {
           case RBL_ST_DOZE_AWARE:
-            if (aware_exp && s->last_ack == RBL_REQ_DOZE && !burst) {
+            if (aware_exp && engine_ack == RBL_REQ_DOZE && !burst) {
               next = RBL_ST_DOZE;
               s->lowpower = (int)rw_value(s, A_T_LOWPOWER);
               count_inc(s, RBL_CNT_ENTRY_DOZE);
@@ -777,7 +780,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
             }
             break;
           case RBL_ST_SLEEP_AWARE:
-            if (aware_exp && s->last_ack == RBL_REQ_SLEEP && !burst && !queued && armed) {
+            if (aware_exp && engine_ack == RBL_REQ_SLEEP && !burst && !queued && armed) {
               next = RBL_ST_ASLEEP;
               count_inc(s, RBL_CNT_ENTRY_CYCLIC);
               irq_set(s, RBL_IRQ_ENTRY);
@@ -796,7 +799,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
             }
             break;
           case RBL_ST_WATCH_AWARE:
-            if (aware_exp && s->last_ack == RBL_REQ_WATCH && !burst && !queued && armed) {
+            if (aware_exp && engine_ack == RBL_REQ_WATCH && !burst && !queued && armed) {
               next = RBL_ST_WATCH_OFF;
               s->lowpower = (int)rw_value(s, A_T_LOWPOWER);
               count_inc(s, RBL_CNT_ENTRY_WATCH);

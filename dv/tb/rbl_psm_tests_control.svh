@@ -314,9 +314,23 @@ task automatic test_wake_sleep();
         rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
         @(posedge sleep_clk);
         u_osc.stop();
-        // the watchdog runs from the tick at its synchronizer output
+        wait (!u_osc.seg_running);
+        // the watchdog runs from the last tick at its synchronizer output
         reference = last_sleep_edge_cycle + 2 + RST_WDOG_THRESH;
-        wait (last_rise_cycle > reference - 40);
+        begin
+          // poll the fault flag so a late report shows where the time went
+          logic [31:0] status;
+          longint fault_seen;
+          fault_seen = -1;
+          wait_cycles(RST_WDOG_THRESH - 200);
+          while (last_rise_cycle <= reference - 40) begin
+            reg_read(ADDR_STATUS, status);
+            if (status[12] && fault_seen < 0) fault_seen = cyc;
+            wait_cycles(20);
+          end
+          $display("timebase stop: last tick edge in cycle %0d, watchdog threshold at %0d, STATUS.TB_FAULT read high at %0d, first request rise at %0d",
+                   last_sleep_edge_cycle, reference, fault_seen, last_rise_cycle);
+        end
         @(posedge clk);
         latency = int'(last_rise_cycle - reference);
         metric("wake_latency_timebase_stop", $sformatf("%0d", latency));
