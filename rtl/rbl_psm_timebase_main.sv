@@ -3,7 +3,9 @@
 // and run the frame timer that follows the framer in sync and the core's
 // snapshots out of sync. Arms are worked out here with one adder over about
 // twenty cycles and sent to the core, and the link flag protocol keeps every
-// crossing idle until both sides agree that the other is up.
+// crossing idle until both sides agree that the other is up. Ticks, stamps and
+// the watchdog wait for our own flag, because after a power-up the core may
+// not have clocked its reset yet.
 module rbl_psm_timebase_main
   import rbl_psm_pkg::*;
 #(
@@ -128,32 +130,57 @@ module rbl_psm_timebase_main
 
   // Tick tracking
   logic [TICK_W-1:0] count_seen_r;
-  logic count_known_r;
   logic core_seen_r;
   logic tick_inc;
   logic tick_jump;
+  logic tick_step;
+  logic tick_any;
   logic core_down;
+  logic up_r;
+  logic [2:0] fresh_r;
 
   assign tick_inc  = (i_tick_count == count_seen_r + 1'b1);
   assign tick_jump = (i_tick_count != count_seen_r) && !tick_inc;
-  // A core reset shows as its flag dropping after we saw it high, or as a
-  // jump of the count. A core that has not been up since our own reset is
-  // no fault.
-  assign core_down = (core_seen_r && !i_core_up) || (tick_jump && count_known_r);
+
+  // Until our flag is up, the core may not have clocked its reset yet and its
+  // count and flags can hold any value, so nothing below takes them before
+  // then. A core reset shows as its flag dropping or as a jump of the count.
+  assign tick_step = up_r && tick_inc;
+  assign tick_any  = up_r && (tick_inc || tick_jump);
+  assign core_down = up_r && ((core_seen_r && !i_core_up) || tick_jump);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_seen_r  <= '0;
-      count_known_r <= 1'b0;
-      core_seen_r   <= 1'b0;
+      count_seen_r <= '0;
+      core_seen_r  <= 1'b0;
     end else begin
       count_seen_r <= i_tick_count;
       core_seen_r  <= i_core_up;
-      if (tick_inc) begin
-        count_known_r <= 1'b1;
-      end
     end
   end
+
+  // Link flags. After our own reset we raise the flag once we have seen
+  // LINK_TICKS increments in a row with the core's flag high and its echo of
+  // ours low. The echo keeps a stale answer from before our reset out. The
+  // core's flag and the run of single steps keep out a core that has not run
+  // since power-up: its first edge in reset drops the flag for a whole tick
+  // and moves the count to zero, and any steps the synchronizer shows on the
+  // way there are forgotten.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_r <= 1'b0;
+      fresh_r <= '0;
+    end else if (!up_r) begin
+      if (i_core_main_seen || !i_core_up || tick_jump) begin
+        fresh_r <= '0;
+      end else if (tick_inc && fresh_r != LINK_TICKS) begin
+        fresh_r <= fresh_r + 1'b1;
+      end
+      up_r <= (fresh_r == LINK_TICKS) && !i_core_main_seen && i_core_up && !tick_jump;
+    end
+  end
+
+  assign o_link = up_r && i_core_up;
 
   // Stamps of the last two ticks, with the frame timer position at each
   logic [PHASE_W-1:0] ft_count_r;
@@ -177,20 +204,24 @@ module rbl_psm_timebase_main
       stamp_valid_r <= 1'b0;
       prev_valid_r  <= 1'b0;
       tick_valid_r  <= 1'b0;
+      tick_stamp_r  <= '0;
     end else begin
-      tick_valid_r <= tick_inc;
-      if (core_down || tick_jump) begin
+      tick_valid_r <= tick_step;
+      if (!up_r || core_down) begin
         stamp_valid_r <= 1'b0;
         prev_valid_r  <= 1'b0;
-      end else if (tick_inc) begin
+      end else if (tick_step) begin
         stamp_valid_r <= 1'b1;
         prev_valid_r  <= stamp_valid_r;
+      end
+      if (tick_step) begin
+        tick_stamp_r <= time_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tick_inc) begin
+    if (tick_step) begin
       stamp_tick_r <= i_tick_count;
       stamp_time_r <= time_r;
       stamp_count_r <= ft_count_r;
@@ -198,7 +229,6 @@ module rbl_psm_timebase_main
       stamp_locked_r <= ft_locked_r && i_rx_sync;
       prev_tick_r <= stamp_tick_r;
       prev_time_r <= stamp_time_r;
-      tick_stamp_r <= time_r;
     end
   end
 
@@ -206,11 +236,11 @@ module rbl_psm_timebase_main
   logic [CYC_W-1:0] since_r;
   logic osc_stop_r;
   logic [7:0] good_run_r;
-  logic tick_any;
+  logic wdog_expired;
   logic good_tick;
   logic [7:0] good_run_inc;
 
-  assign tick_any = tick_inc || tick_jump;
+  assign wdog_expired = up_r && (since_r >= i_cfg.wdog_thresh);
   assign good_tick = tick_any && (since_r < i_cfg.wdog_thresh);
   assign good_run_inc = good_run_r + 1'b1;
 
@@ -220,7 +250,7 @@ module rbl_psm_timebase_main
       osc_stop_r <= 1'b0;
       good_run_r <= '0;
     end else begin
-      if (tick_any) begin
+      if (!up_r || tick_any) begin
         since_r <= '0;
       end else if (since_r != '1) begin
         since_r <= since_r + 1'b1;
@@ -228,7 +258,7 @@ module rbl_psm_timebase_main
 
       if (!osc_stop_r) begin
         good_run_r <= '0;
-        if (since_r >= i_cfg.wdog_thresh) begin
+        if (wdog_expired) begin
           osc_stop_r <= 1'b1;
         end
       end else if (good_tick) begin
@@ -241,28 +271,6 @@ module rbl_psm_timebase_main
       end
     end
   end
-
-  // Link flags. After our own reset we wait until the core has shown the flag
-  // low for a few ticks of its own, so a stale answer from before the reset
-  // cannot raise it.
-  logic up_r;
-  logic [2:0] fresh_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_r <= 1'b0;
-      fresh_r <= '0;
-    end else if (!up_r) begin
-      if (i_core_main_seen) begin
-        fresh_r <= '0;
-      end else if (tick_inc && fresh_r != LINK_TICKS) begin
-        fresh_r <= fresh_r + 1'b1;
-      end
-      up_r <= (fresh_r == LINK_TICKS) && !i_core_main_seen;
-    end
-  end
-
-  assign o_link = up_r && i_core_up;
 
   // Arm state
   arm_state_e arm_state_r;
@@ -543,8 +551,7 @@ module rbl_psm_timebase_main
   logic ev_fault_r;
 
   assign fault = osc_stop_r || rst_fault_r;
-  assign fault_nxt = core_down || rst_fault_r || osc_stop_r
-      || (!osc_stop_r && since_r >= i_cfg.wdog_thresh);
+  assign fault_nxt = core_down || rst_fault_r || osc_stop_r || (!osc_stop_r && wdog_expired);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -795,6 +802,37 @@ module rbl_psm_timebase_main
 
   a_frame_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_count_r < FRAME_LEN);
+
+  // Nothing from the core acts before our flag is up
+  a_tick_after_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_valid_r |-> $past(up_r));
+
+  a_quiet_before_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !up_r |-> !fault && !ev_fault_r
+      && !o_arm_valid && !i_snap_valid);
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_armed,
+        o_arm_busy,
+        o_timed_wake,
+        o_tb_fault,
+        o_local_time,
+        o_frame_tick,
+        o_pred_frame_start,
+        o_pred_sfc,
+        o_pred_valid,
+        o_tick_valid,
+        o_tick_stamp,
+        o_phase_err,
+        o_phase_err_valid,
+        o_ev_osc_fault,
+        o_up,
+        o_link,
+        o_arm_valid
+      }
+  ));
 `endif
 
 endmodule
