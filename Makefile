@@ -7,6 +7,7 @@ SIM ?= poppy
 
 include tools/tools.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 
 TB_C_SOURCES = $(wildcard dv/model/*.c)
 LINT_WAIVERS = rtl/lint/waivers.vlt
