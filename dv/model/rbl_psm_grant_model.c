@@ -107,6 +107,7 @@ typedef struct {
 typedef struct {
   int depth;
   int tx_domains;
+  int trace;
   long long now;
   int in_reset;
   long long reset_exit;
@@ -424,6 +425,7 @@ static int on_miss(model_t *m, unsigned tag, int reason) {
   m->miss_head = (m->miss_head + 1) % MISS_RING;
   m->stat[RBL_GM_ST_MISSED]++;
   m->stat[RBL_GM_ST_MISS_BASE + reason]++;
+  if (m->trace) printf("grant model: step %lld miss of tag 0x%04x for %s\n", m->now, tag, outcome_name[reason]);
   if (!r) return fail(m, "miss report (%s) for tag 0x%04x, which has no open record", outcome_name[reason], tag);
   describe(r, text, sizeof text);
   if (r->resolved)
@@ -477,6 +479,11 @@ static void on_accept(model_t *m, const int *in) {
     r->expect = 1u << r->order_or_past;
     set_deadline(r);
     r->decided = 1;
+  }
+  if (m->trace) {
+    char text[160];
+    describe(r, text, sizeof text);
+    printf("grant model: accepted %s%s\n", text, r->order_or_past >= 0 ? (r->order_or_past ? ", past" : ", order") : "");
   }
 }
 
@@ -672,6 +679,7 @@ void *rbl_psm_grant_model_new(int grant_depth, int tx_domains) {
   m->tx_domains = tx_domains;
   m->now = -1;
   m->in_reset = 1;
+  m->trace = getenv("RBL_GRANT_MODEL_TRACE") != NULL;
   for (i = 0; i < MISS_RING; i++) m->miss_ring[i] = -1000;
   for (i = 0; i < 65536; i++) {
     m->tag_outcome[i] = -1;

@@ -453,14 +453,20 @@ endtask
 
 // Records in start order with random gaps, leads and sizes; now and then a
 // batch that queues up, a record that lands while the transmitter powers
-// down, an overlapping record or one already past
+// down, an overlapping record or one already past. Either of the last two
+// follows an in-order record, an overlapping one lies inside it and a past
+// one ends before it is sent, so that each is an order miss and leaves the
+// records after it in order under any reading of the order rule; grant_order
+// covers the rule itself.
 task automatic grant_train_source();
   logic [TIME_W-1:0] next_start;
   logic [TIME_W-1:0] last_start;
   int last_size;
+  bit after_special;
   next_start = local_time + 32'(grant_warmup() + grant_guard() + 1000);
   last_start = next_start;
   last_size = 1;
+  after_special = 1'b1;
   while (grant_train_run) begin
     int batch;
     int lead;
@@ -480,6 +486,7 @@ task automatic grant_train_source();
           last_size = grant_pick_size();
           last_start = start;
           next_start = start + 32'(last_size);
+          after_special = 1'b0;
           grant_send(start, SIZE_W'(last_size), 1'b0, grant_new_tag());
           grant_train_records++;
           grant_train_wait_source();
@@ -494,18 +501,24 @@ task automatic grant_train_source();
     if (signed'(start - local_time) < lead) start = local_time + 32'(lead);
     for (int i = 0; i < batch && grant_train_run; i++) begin
       int size;
+      int offset;
       size = grant_pick_size();
       roll = int'($urandom % 100);
-      if (roll < 3) begin
-        grant_send(last_start + 32'($urandom % (last_size + 1)), SIZE_W'(size), 1'b0, grant_new_tag());
-      end else if (roll < 5) begin
-        grant_send(local_time - 32'($urandom % 2000), SIZE_W'(size), 1'b0, grant_new_tag());
+      if (roll < 3 && !after_special) begin
+        offset = int'($urandom % last_size);
+        grant_send(last_start + 32'(offset), SIZE_W'(1 + $urandom % (last_size - offset)), 1'b0, grant_new_tag());
+        after_special = 1'b1;
+      end else if (roll < 5 && !after_special) begin
+        offset = 1 + int'($urandom % 2000);
+        grant_send(local_time - 32'(offset), SIZE_W'(1 + $urandom % offset), 1'b0, grant_new_tag());
+        after_special = 1'b1;
       end else begin
         grant_send(start, SIZE_W'(size), 1'b0, grant_new_tag());
         last_start = start;
         last_size = size;
         next_start = start + 32'(size);
         start = next_start + 32'(grant_pick_gap());
+        after_special = 1'b0;
       end
       grant_train_records++;
     end
@@ -751,6 +764,22 @@ task automatic test_grant_order();
   tag[2] = grant_new_tag();
   grant_send_lead(1, 100, tag[2]);
   grant_expect_outcome(tag[2], GM_SERVED, "lead of one cycle with the transmitter on");
+  grant_drain();
+
+  // The order rule looks at the record accepted just before, even when that
+  // one was missed: after a past or an out-of-order record, a record that
+  // overlaps an earlier one is in order.
+  for (int i = 0; i < 6; i++) tag[i] = grant_new_tag();
+  @(negedge clk);
+  s = local_time + 32'(grant_warmup() + grant_guard() + 8000);
+  grant_send(s, 17'd1000, 1'b0, tag[0]);
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, tag[1]);
+  grant_send(s + 500, 17'd200, 1'b0, tag[2]);
+  grant_send(s + 20_000, 17'd1000, 1'b0, tag[3]);
+  grant_send(s + 17_000, 17'd100, 1'b0, tag[4]);
+  grant_send(s + 20_500, 17'd200, 1'b0, tag[5]);
+  expect_outcome = '{GM_SERVED, MISS_ORDER, GM_SERVED, GM_SERVED, MISS_ORDER, GM_SERVED, 0, 0};
+  for (int i = 0; i < 6; i++) grant_expect_outcome(tag[i], expect_outcome[i], $sformatf("order after a miss, case %0d", i));
   grant_finish();
 endtask
 
