@@ -372,6 +372,117 @@ task automatic test_sleep_osc_dies();
   sleep_one_interval(80, "interval after the oscillator recovered");
 endtask
 
+// Watchdog recovery: the fault holds through RUN - 1 good ticks after a
+// restart and is gone one stamp and one read after the RUN-th, for the
+// default run and for a programmed one
+longint recovery_edges[$];
+bit     recovery_collect = 1'b0;
+longint recovery_setup_cycle = -1;
+
+always @(posedge sleep_clk) if (recovery_collect) recovery_edges.push_back(cyc);
+always @(posedge clk) if (psel === 1'b1 && penable === 1'b0) recovery_setup_cycle = cyc;
+
+// STATUS read with the cycle of its setup
+task automatic sleep_read_fault(output bit fault, output longint setup);
+  logic [31:0] status;
+  sleep_read_status(status);
+  fault = status[12];
+  setup = recovery_setup_cycle;
+endtask
+
+task automatic sleep_recovery_round(input int run, input string what);
+  longint read_cycles[$];
+  bit     read_faults[$];
+  longint last_edge;
+  longint setup;
+  longint deadline;
+  longint stop_cycle;
+  longint good_last;
+  longint good_before;
+  bit     seen_set_late;
+  bit     seen_clear;
+  bit     fault;
+
+  // Stop and wait for the fault
+  u_osc.stop();
+  @(u_osc.seg_changed);
+  stop_cycle = cyc;
+  last_edge = last_sleep_edge_cycle;
+  deadline = stop_cycle + longint'(RST_WDOG_THRESH) + 400;
+  do begin
+    sleep_read_fault(fault, setup);
+    if (cyc > deadline) tb_fail($sformatf("%s: no timebase fault %0d cycles after the stop", what, cyc - stop_cycle));
+  end while (!fault);
+  check(setup + 2 >= last_edge + longint'(RST_WDOG_THRESH),
+        $sformatf("%s: fault read %0d cycles after the last tick, threshold %0d", what, setup + 2 - last_edge,
+                  RST_WDOG_THRESH));
+
+  // Restart and poll through the run. The first tick after the restart ends
+  // a gap past the threshold, so the good ticks start at the second.
+  recovery_edges.delete();
+  recovery_collect = 1'b1;
+  u_osc.restart();
+  deadline = cyc + longint'(run + 4) * longint'(SLEEP_TICK_CYCLES * 1.1);
+  forever begin
+    sleep_read_fault(fault, setup);
+    read_cycles.push_back(setup);
+    read_faults.push_back(fault);
+    if (recovery_edges.size() > run && setup >= recovery_edges[run] + 16) break;
+    if (cyc > deadline) tb_fail($sformatf("%s: %0d ticks in %0d cycles after the restart", what,
+                                          recovery_edges.size(), cyc - stop_cycle));
+  end
+  recovery_collect = 1'b0;
+
+  for (int i = 1; i <= run; i++)
+    check(recovery_edges[i] - recovery_edges[i - 1] < longint'(RST_WDOG_THRESH),
+          $sformatf("%s: tick %0d after the restart is not good", what, i));
+  good_last = recovery_edges[run];
+  good_before = recovery_edges[run - 1];
+
+  // A tick edge lies 2 to 3 cycles before its stamp, and a read returns its
+  // data two cycles after the setup, so a read set up before the RUN-th good
+  // edge sees the fault and one set up 5 cycles after it sees it cleared
+  seen_set_late = 1'b0;
+  seen_clear = 1'b0;
+  foreach (read_cycles[i]) begin
+    if (read_cycles[i] < good_last) begin
+      check(read_faults[i], $sformatf("%s: fault clear at cycle %0d, %0d cycles before good tick %0d", what,
+                                      read_cycles[i], good_last - read_cycles[i], run));
+      if (read_cycles[i] >= good_before + 5) seen_set_late = 1'b1;
+    end else if (read_cycles[i] >= good_last + 5) begin
+      check(!read_faults[i], $sformatf("%s: fault still set %0d cycles after good tick %0d", what,
+                                       read_cycles[i] - good_last, run));
+      seen_clear = 1'b1;
+    end
+  end
+  check(seen_set_late, $sformatf("%s: no read between good ticks %0d and %0d", what, run - 1, run));
+  check(seen_clear, $sformatf("%s: no read after good tick %0d", what, run));
+  foreach (read_cycles[i])
+    if (!read_faults[i]) begin
+      metric($sformatf("clear_after_good_tick_run%0d", run), $sformatf("%0d", read_cycles[i] + 2 - good_last));
+      break;
+    end
+endtask
+
+task automatic test_sleep_osc_recovery();
+  logic [31:0] data;
+  sleep_set_osc(-110.0, 0.0);
+  sleep_start(.t_lowpower(80));
+  wait_cycles(4 * 622_080 / 10);
+
+  // Default run of 4 good ticks
+  sleep_peek(ADDR_WDOG, data);
+  check(data[31:24] == 8'd4 && data[23:0] == 24'd60_000, $sformatf("WDOG 0x%08h at reset", data));
+  sleep_recovery_round(4, "default_run");
+
+  // Programmed run of 2
+  wait_cycles(4 * 622_080 / 10);
+  reg_write(ADDR_WDOG, (32'd2 << 24) | 32'd60_000);
+  sleep_peek(ADDR_WDOG, data);
+  check(data[31:24] == 8'd2, $sformatf("WDOG 0x%08h after writing a run of 2", data));
+  sleep_recovery_round(2, "run_of_two");
+endtask
+
 // Watchful sleep over several intervals: each timed wake and each relock
 task automatic test_sleep_watchful();
   logic [31:0] data;
@@ -593,6 +704,7 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_200ms_neg150": test_sleep_200ms(-150.0, 100.0);
     "sleep_sfc_wrap": test_sleep_sfc_wrap();
     "sleep_osc_dies": test_sleep_osc_dies();
+    "sleep_osc_recovery": test_sleep_osc_recovery();
     "sleep_watchful": test_sleep_watchful();
     "sleep_after_reset_pos150": test_sleep_after_reset(150.0);
     "sleep_after_reset_neg150": test_sleep_after_reset(-150.0);
