@@ -433,7 +433,12 @@ static int on_miss(model_t *m, unsigned tag, int reason) {
   r->miss_seen = 1;
   r->miss_reason = reason;
   r->miss_step = m->now;
-  if (!r->decided) return 0;
+  if (!r->decided) {
+    /* a reason of acceptance that the record is known not to have */
+    if ((reason <= RBL_GM_PAST && r->order_or_past < 0) || (reason == RBL_GM_LEAD && r->lead_state == LEAD_NO))
+      return fail(m, "%s reported missed for %s, which does not apply to it", text, outcome_name[reason]);
+    return 0;
+  }
   if (!(r->expect & (1u << reason))) {
     outcome_list(r->expect, set, sizeof set);
     return fail(m, "%s reported missed for %s, the specification gives %s", text, outcome_name[reason], set);
