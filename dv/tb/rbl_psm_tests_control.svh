@@ -335,8 +335,10 @@ task automatic test_wake_sleep();
         latency = int'(last_rise_cycle - reference);
         metric("wake_latency_timebase_stop", $sformatf("%0d", latency));
         $display("wake latency timebase_stop: %0d cycles after the watchdog threshold", latency);
-        if (latency > 6 || latency < 0)
+        if (latency > 6 || latency < 0) begin
+          print_wake_metrics();
           tb_fail($sformatf("timebase fault: first request %0d cycles after the watchdog threshold", latency));
+        end
         u_osc.restart();
       end
       default: ;
