@@ -833,7 +833,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
           s->lowpower = timer_next(s->lowpower, strobe);
       }
     }
-    if (next == RBL_ST_LISTEN || next == RBL_ST_WATCH_ON) s->listen = (int)rw_value(s, A_T_LISTEN);
+    if ((next == RBL_ST_LISTEN || next == RBL_ST_WATCH_ON) && next != st) s->listen = (int)rw_value(s, A_T_LISTEN);
     s->state = next;
     s->mask = mask_new;
     s->last_ack = last_ack;
