@@ -240,6 +240,13 @@ struct rbl_psm_model {
 /* ---------------------------------------------------------------------- */
 /* Helpers */
 
+/* A loaded ratio keeps only the design's fraction bits, left-aligned in 32 */
+static uint32_t frac_mask(const struct rbl_psm_model *m) {
+  int width = m->opt[RBL_OPT_FRAC_WIDTH];
+  if (width <= 0 || width >= 32) return 0xFFFFFFFFu;
+  return ~((1u << (32 - width)) - 1u);
+}
+
 static int hint(const int *in, int which) { return (in[RBL_IN_HINTS] >> (2 * which)) & 3; }
 
 static uint32_t merge_bytes(uint32_t old, uint32_t data, int strb) {
@@ -433,7 +440,7 @@ static void apb_write(rbl_psm_model *m, mstate *s, int addr, uint32_t data, int 
     if ((strb & 1) && (data & 1)) {
       s->ratio_known = 1;
       s->ratio_int = s->ratio_int_stage;
-      s->ratio_frac = s->ratio_frac_stage;
+      s->ratio_frac = s->ratio_frac_stage & frac_mask(m);
       s->lock_strobes = 0;
     }
     return;

@@ -136,7 +136,8 @@ enum {
   RBL_OPT_CHECK_IRQ = 3,    /* compare o_irq */
   RBL_OPT_REQ_LATENCY = 4,  /* cycles allowed from hand-over to o_req_valid */
   RBL_OPT_SEQ_SLACK = 5,    /* extra cycles allowed before a walk step */
-  RBL_OPT_TIMEOUT_SLACK = 6 /* cycles of doubt around a power timeout */
+  RBL_OPT_TIMEOUT_SLACK = 6, /* cycles of doubt around a power timeout */
+  RBL_OPT_FRAC_WIDTH = 7     /* fraction bits of the ratio, 24 to 32 (0 reads as 32) */
 };
 
 typedef struct rbl_psm_model rbl_psm_model;

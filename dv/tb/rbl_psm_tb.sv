@@ -433,6 +433,7 @@ module rbl_psm_tb
 
   initial begin
     model = rbl_psm_model_new(NUM_CLASSES, NUM_DOMAINS, int'(DOMAIN_KIND));
+    rbl_psm_model_set_option(model, 7, FRAC_WIDTH);
   end
 
   // Frame strobe window of the cycle that starts at this edge, for the model
@@ -685,9 +686,9 @@ module rbl_psm_tb
   endtask
 
   // Wait until the next frame sync at the port, then some cycles more
+  // Each call takes exactly one frame sync pulse, also when called back to back
   task automatic wait_frame(input int after = 0);
-    wait (frame_sync === 1'b1);
-    @(posedge clk);
+    @(posedge clk iff frame_sync === 1'b1);
     repeat (after) @(posedge clk);
   endtask
 
