@@ -60,7 +60,7 @@ localparam int GM_ST_MISS_BASE = 11;
 // each power transition beyond the PMU's own time: a cycle for the PMU to
 // sample the request, three for the acknowledgment synchronizer and two for
 // the sequencer to issue the next request.
-localparam int GRANT_FIXED_LATENCY = 4;
+localparam int GRANT_FIXED_LATENCY = 3;
 localparam int GRANT_STEP_CYCLES = 6;
 
 chandle gm;
@@ -589,7 +589,7 @@ task automatic test_grant_warmup_window();
   grant_drain();
   grant_wait_tx(1'b0, 40_000, "after the lead miss");
 
-  // warm-up: accepted after its turn-on time, demand at once, 4 cycles to o_pwr_req
+  // warm-up: accepted after its turn-on time, demand at once, 3 cycles to o_pwr_req
   tag = grant_new_tag();
   grant_send_lead(warmup, 500, tag);
   grant_expect_lead(tag, warmup);
