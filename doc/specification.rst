@@ -518,10 +518,19 @@ The rules below fix the timebase to the cycle.
   anchored arm, and cleared by any timebase fault and by either reset. The
   phase error is recorded only while the prediction is valid and there is no
   fault. ``o_pred_frame_start`` follows the frame timer's strobe.
-* Link. After a main reset the main side raises its flag once it has counted
-  4 tick increments with the core's echo of the flag low. The core disarms
-  whenever it sees the main flag low. The link is back about 7 ticks after a
-  short main reset.
+* Link. After a main reset the main side raises its flag after 4 tick
+  increments in a row that each come with the core's flag high and its echo of
+  the main flag low. A low core flag, a high echo or a jump of the count
+  restarts the count. The core disarms whenever it sees the main flag low.
+  Until the main flag is up nothing from the core is used: no tick or stamp
+  reaches the estimator, the watchdog is held, no fault is raised, and an arm
+  request ends at once with the armed flag low. An oscillator that never
+  starts, or a sleep reset before the flag is up, therefore gives no fault,
+  and the estimator never locks, so cyclic and watchful sleep stay closed. The
+  sleep reset must span at least one sleep edge after the oscillator starts.
+  The link is up 4 to 5 sleep edges after the sleep reset ends, and about 7
+  ticks after a short main reset with the core running. ``o_tick_stamp``
+  reads 0 until the first tick.
 * The oscillator is declared stopped when the cycles since the last tick reach
   ``WDOG.THRESH``. A good tick arrives within the threshold. The fault event
   counts every rise of the timebase fault, whether from the watchdog or from a
