@@ -101,12 +101,13 @@ Each item names what fails or is missing and why. Runs that fail stand in
 |---|---|
 | Timebase-fault wake latency | `ctl_wake_sleep` measures 821 cycles from the watchdog threshold (last tick plus `WDOG.THRESH`) to the first power request, against 6. An earlier run of the same stimulus measured 5. Not yet traced. |
 | Late acknowledgment review case | `ctl_review_late_ack` runs into its cycle watchdog. Not yet traced, so the late-acknowledgment re-arm is covered at the top level only by `sleep_reset_sleep_mid_arm` and by the engine's own assertions. |
+| Grant order rule | `grant_order` fails: the grant model reports an order miss on one record where the design's order rule (start before the end of the last queued record) and the model's reading of it disagree. Which side the specification supports is not settled yet. |
 | Local time wrap at the top level | `grant_time_wrap` cannot bring the local time near 2^32 within a run, so the wrap is checked only in the grant scheduler's own assertions. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Timing | The synthesis tool meets 622.08 MHz by its layout estimate with 3 ps to spare, but its timing report before repair shows −251 ps on register-block counters, the estimator's error register and the grant scheduler's offsets. Place and route has not been run. |
 | Release steps not run | `make pnr`, the equivalence check of a routed netlist, the gate-level test and the start-from-X check of the synthesized netlist do not exist yet. |
 | Coverage | Line, branch and cover-point coverage are not measured yet (no `make coverage`). The cover points are listed in the test plan. |
-| CI time | The CI run (lint, design check, tests, proofs, mutants) takes about 30 minutes on two cores, over the ten-minute aim. The sleep tests dominate. |
+| CI time | The test suite alone took 5 minutes on eight cores (24 CPU-minutes), so the CI run (lint, design check, tests, proofs, mutants) takes well over the ten-minute aim on two cores. The sleep tests dominate. |
 | Random start state | With Verilator's random start state, the RAM wrapper's write-address check can fire at time 0, before the first reset edge. |
 | Power-up reset order | The testbench holds the main reset until the sleep domain has been reset. The specification does not yet state the power-up reset order. |
 | Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
