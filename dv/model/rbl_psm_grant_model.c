@@ -8,19 +8,22 @@
 #include <string.h>
 
 /*
- * Cycles of doubt. The design registers the state, receiver sync and the
- * synchronized acknowledgment, so a condition the specification ties to one
- * cycle is taken as certain only when it holds DECIDE cycles either side.
+ * Cycles of doubt. The specification ties the lead rule to the acceptance and
+ * the outcome to the cycle before the start; our view of the synchronized
+ * acknowledgment, the state and registered sync can be a cycle off the
+ * design's, so a condition is certain only when it holds across its window.
  */
-#define DECIDE 3
-#define ACCEPT_REPORT 8   /* cycles a miss decided at acceptance may take to be reported */
-#define START_REPORT 4    /* cycles a miss decided at the start may take */
-#define QUEUE_SLACK 8     /* a record may leave the queue this long after its outcome */
+#define ACCEPT_WINDOW 3   /* either side of the acceptance, for the lead rule */
+#define START_WINDOW 2    /* either side of start minus 1, for the outcome */
+#define ACCEPT_REPORT 2   /* an acceptance miss leaves this long after acceptance at the earliest */
+#define LATE_REPORT 4     /* "a few cycles" for the reports that may come after their start */
+#define QUEUE_SLACK 2     /* a record may leave the queue this long after its decision */
 #define FLAG_SLACK 8      /* demand, burst and queued may lag their rule by this much */
 #define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
 #define GUARD_SLACK 2     /* acknowledgment by start minus guard, give or take the synchronizer */
+#define WRITE_DELAY 2     /* a register write reaches the scheduler this much later */
+#define FORGET (1LL << 30) /* record ends older than this are forgotten */
 #define HIST 128
-#define MISS_RING 64
 #define PENDING_MAX 64
 
 /* Engine states, as on o_state */
@@ -45,8 +48,10 @@ enum {
 /* Flag values; doubt where a record's own outcome is not yet known */
 enum { FLAG_LOW = 0, FLAG_HIGH = 1, FLAG_DOUBT = 2 };
 
-/* Decision on the lead rule */
-enum { LEAD_NO = 0, LEAD_YES = 1, LEAD_DOUBT = 2, LEAD_WAIT = 3 };
+/* A rule that holds, does not, or may */
+enum { NO = 0, YES = 1, DOUBT = 2 };
+
+#define ACCEPT_REASONS ((1u << RBL_GM_ORDER) | (1u << RBL_GM_PAST) | (1u << RBL_GM_LEAD))
 
 typedef struct {
   unsigned tag;
@@ -59,10 +64,17 @@ typedef struct {
   long long start_step;
   long long end_step;
   long long turn_on_step;
-  long long on_step; /* demand and burst from here: turn-on, or acceptance when later */
+  long long on_step; /* demand and burst from here: turn-on, or 2 cycles after a late acceptance */
 
-  int order_or_past; /* -1, RBL_GM_ORDER or RBL_GM_PAST */
-  int lead_state;
+  /* the acceptance rules */
+  int order_prev; /* start before the end of the record accepted just before */
+  int past;
+  int lead_rule;  /* lead below the warm-up */
+  int late_ok;    /* a start report the specification lets come a few cycles late */
+  int accepted_final;
+  int order;
+  int lead_miss;
+  int entered;    /* it went into the queue */
   int allowed_at_accept;
   int sync_broken;
 
@@ -105,6 +117,13 @@ typedef struct {
 } entry_check_t;
 
 typedef struct {
+  long long step;
+  int addr;
+  uint32_t data;
+  int strb;
+} write_t;
+
+typedef struct {
   int depth;
   int tx_domains;
   int trace;
@@ -115,18 +134,20 @@ typedef struct {
   uint32_t guard;
   uint32_t warmup;
   uint32_t gap;
+  write_t writes[4];
+  int nwrites;
 
   record_t *rec;
   int nrec;
   int caprec;
 
+  /* the record accepted just before */
   int has_prev;
-  uint32_t prev_end;
+  uint32_t prev_start;
+  uint32_t prev_size;
+  long long prev_end_step;
 
   hist_t hist[HIST];
-  long long miss_ring[MISS_RING];
-  int miss_head;
-
   status_check_t status[PENDING_MAX];
   int nstatus;
   entry_check_t entry[PENDING_MAX];
@@ -140,7 +161,6 @@ typedef struct {
   int stat[RBL_GM_NUM_STATS];
   char message[768];
   char first_unserved[256];
-  char lookup[64];
 } model_t;
 
 static const char *outcome_name[] = {"order", "past", "lead", "state", "late", "sync", "served", "pending"};
@@ -171,6 +191,8 @@ static const hist_t *hist_at(const model_t *m, long long step) {
 
 static int allowed_in(int state) { return state != ST_ASLEEP && state != ST_WATCH_OFF; }
 
+enum { F_ALLOWED = 0, F_SYNC = 1, F_ACKED = 2 };
+
 /* Values a history field takes over steps a..b: bit 0 for seen low, bit 1 for seen high */
 static int seen_over(const model_t *m, long long a, long long b, int field) {
   int seen = 0;
@@ -178,13 +200,13 @@ static int seen_over(const model_t *m, long long a, long long b, int field) {
   if (a < 0) a = 0;
   for (s = a; s <= b; s++) {
     const hist_t *h = hist_at(m, s);
-    int v = field == 0 ? h->allowed : field == 1 ? h->sync : h->acked;
+    int v = field == F_ALLOWED ? h->allowed : field == F_SYNC ? h->sync : h->acked;
     seen |= v ? 2 : 1;
   }
   return seen;
 }
 
-enum { F_ALLOWED = 0, F_SYNC = 1, F_ACKED = 2 };
+static int tri_of(int seen_yes, int seen_no) { return seen_yes && seen_no ? DOUBT : seen_yes ? YES : NO; }
 
 /* ------------------------------------------------------------------------ */
 /* Records */
@@ -200,39 +222,25 @@ static record_t *record_add(model_t *m) {
   return r;
 }
 
-static int acceptance_miss(const record_t *r) { return r->order_or_past >= 0 || r->lead_state == LEAD_YES; }
-static int schedule_doubt(const record_t *r) { return r->lead_state == LEAD_DOUBT || r->lead_state == LEAD_WAIT; }
-
-static long long reason_deadline(const record_t *r, int reason) {
-  long long early;
-  if (reason <= RBL_GM_LEAD) {
-    early = r->accept_step + ACCEPT_REPORT;
-    return r->start_step > early ? r->start_step : early;
-  }
-  return r->start_step + START_REPORT;
-}
-
-static void set_deadline(record_t *r) {
-  int i;
-  r->deadline = -1;
-  for (i = 0; i < RBL_GM_SERVED; i++) {
-    if (r->expect & (1u << i)) {
-      long long d = reason_deadline(r, i);
-      if (d > r->deadline) r->deadline = d;
-    }
-  }
-}
-
 static void describe(const record_t *r, char *out, size_t size) {
   snprintf(out, size, "tag 0x%04x (start 0x%08x, size %u, lead %d, accepted at step %lld, start step %lld)", r->tag,
            r->start, r->size, r->lead, r->accept_step, r->start_step);
 }
 
-static int misses_since(const model_t *m, long long from) {
-  int i, count = 0;
-  for (i = 0; i < MISS_RING; i++)
-    if (m->miss_ring[i] > from && m->miss_ring[i] <= m->now) count++;
-  return count;
+static long long reason_deadline(const model_t *m, const record_t *r, int reason) {
+  if (reason <= RBL_GM_LEAD) return r->accept_step + ACCEPT_REPORT + (m->depth - 1) + LATE_REPORT;
+  return r->start_step + (r->late_ok ? LATE_REPORT : 0);
+}
+
+static void set_deadline(const model_t *m, record_t *r) {
+  int i;
+  r->deadline = -1;
+  for (i = 0; i < RBL_GM_SERVED; i++) {
+    if (r->expect & (1u << i)) {
+      long long d = reason_deadline(m, r, i);
+      if (d > r->deadline) r->deadline = d;
+    }
+  }
 }
 
 static int resolve(model_t *m, record_t *r, int outcome) {
@@ -253,7 +261,7 @@ static int resolve(model_t *m, record_t *r, int outcome) {
                  text, outcome_name[outcome], r->tx_port_at_start ? "on" : "off");
       }
     }
-    if (r->lead >= 0 && (uint32_t)r->lead >= r->warmup + r->guard) {
+    if ((uint32_t)r->lead >= r->warmup + r->guard) {
       m->stat[RBL_GM_ST_GUARD_CHECKED]++;
       if (!r->guard_ok) m->stat[RBL_GM_ST_GUARD_MISSED]++;
     }
@@ -268,32 +276,96 @@ static int resolve(model_t *m, record_t *r, int outcome) {
 /* The expectation is final: check a miss already seen against it */
 static int settle(model_t *m, record_t *r) {
   char text[160], set[64];
-  set_deadline(r);
+  set_deadline(m, r);
   r->decided = 1;
   if (!r->miss_seen) return 0;
+  describe(r, text, sizeof text);
   if (!(r->expect & (1u << r->miss_reason))) {
-    describe(r, text, sizeof text);
     outcome_list(r->expect, set, sizeof set);
     return fail(m, "%s reported missed for %s at step %lld, the specification gives %s", text,
                 outcome_name[r->miss_reason], r->miss_step, set);
   }
+  if (r->miss_step > reason_deadline(m, r, r->miss_reason))
+    return fail(m, "%s reported missed (%s) at step %lld, after its deadline, step %lld", text,
+                outcome_name[r->miss_reason], r->miss_step, reason_deadline(m, r, r->miss_reason));
   return resolve(m, r, r->miss_reason);
 }
 
-/* Outcome at the start from the state, receiver sync and acknowledgment around it */
+/*
+ * Order against the last record that went into the queue. A record whose own
+ * entry is in doubt gives both answers, and the search goes on past it.
+ */
+static int order_by_queue(const model_t *m, int index) {
+  const record_t *r = &m->rec[index];
+  int seen_yes = 0, seen_no = 0, j;
+  for (j = index - 1; j >= 0; j--) {
+    const record_t *q = &m->rec[j];
+    int before;
+    if (q->entered == NO) continue;
+    before = r->accept_step - q->end_step <= FORGET && (int32_t)(r->start - (q->start + q->size)) < 0;
+    if (before)
+      seen_yes = 1;
+    else
+      seen_no = 1;
+    if (q->entered == YES) return tri_of(seen_yes, seen_no);
+  }
+  return tri_of(seen_yes, 1);
+}
+
+/* Acceptance rules, once the acknowledgment around the acceptance is known */
+static int accept_rules(model_t *m, int index) {
+  record_t *r = &m->rec[index];
+  int acked = seen_over(m, r->accept_step - ACCEPT_WINDOW, r->accept_step + ACCEPT_WINDOW, F_ACKED);
+  unsigned set = 0;
+
+  r->allowed_at_accept =
+      seen_over(m, r->accept_step - ACCEPT_WINDOW, r->accept_step + ACCEPT_WINDOW, F_ALLOWED) == 2;
+  if (seen_over(m, r->accept_step - ACCEPT_WINDOW, r->accept_step + ACCEPT_WINDOW, F_SYNC) != 2) r->sync_broken = 1;
+  r->order = r->order_prev ? YES : order_by_queue(m, index);
+  r->lead_miss = !r->lead_rule ? NO : acked == 2 ? NO : acked == 1 ? YES : DOUBT;
+
+  /* order, then past, then lead */
+  if (r->order != NO) set |= 1u << RBL_GM_ORDER;
+  if (r->order != YES) {
+    if (r->past)
+      set |= 1u << RBL_GM_PAST;
+    else if (r->lead_miss != NO)
+      set |= 1u << RBL_GM_LEAD;
+  }
+  if (r->order == YES || r->past || r->lead_miss == YES)
+    r->entered = NO;
+  else if (r->order == NO && r->lead_miss == NO)
+    r->entered = YES;
+  else
+    r->entered = DOUBT;
+  r->accepted_final = 1;
+  r->expect = set;
+  if (r->entered == NO) return settle(m, r);
+
+  /* a miss of acceptance already seen must be one of these */
+  if (r->miss_seen && r->miss_reason <= RBL_GM_LEAD && !(set & (1u << r->miss_reason))) {
+    char text[160];
+    describe(r, text, sizeof text);
+    return fail(m, "%s reported missed for %s, which does not apply to it", text, outcome_name[r->miss_reason]);
+  }
+  return 0;
+}
+
+/* Outcome from the state, receiver sync and acknowledgment around start minus 1 */
 static unsigned start_outcomes(const model_t *m, const record_t *r) {
   unsigned set = 0;
-  int allowed = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_ALLOWED);
-  int sync = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_SYNC);
-  int acked = seen_over(m, r->start_step - DECIDE, r->start_step + DECIDE, F_ACKED);
-  int a, s, k;
-  for (a = 0; a < 2; a++) {
-    if (!(allowed & (1 << a))) continue;
+  long long a = r->start_step - 1 - START_WINDOW, b = r->start_step - 1 + START_WINDOW;
+  int allowed = seen_over(m, a, b, F_ALLOWED);
+  int sync = seen_over(m, a, b, F_SYNC);
+  int acked = seen_over(m, a, b, F_ACKED);
+  int x, s, k;
+  for (x = 0; x < 2; x++) {
+    if (!(allowed & (1 << x))) continue;
     for (s = 0; s < 2; s++) {
       if (!(sync & (1 << s))) continue;
       for (k = 0; k < 2; k++) {
         if (!(acked & (1 << k))) continue;
-        set |= 1u << (!a ? RBL_GM_STATE : !s ? RBL_GM_SYNC : !k ? RBL_GM_LATE : RBL_GM_SERVED);
+        set |= 1u << (!x ? RBL_GM_STATE : !s ? RBL_GM_SYNC : !k ? RBL_GM_LATE : RBL_GM_SERVED);
       }
     }
   }
@@ -309,35 +381,36 @@ static int merge(int a, int b) {
   return FLAG_LOW;
 }
 
+/* Last cycle of demand and burst, plus one: the end, or the start for a record missed there */
+static long long span_end(const record_t *r) {
+  if (r->miss_seen && r->miss_reason >= RBL_GM_STATE) return r->start_step;
+  return r->end_step;
+}
+
+static int record_flag(const record_t *r) {
+  if (!r->accepted_final || r->entered == DOUBT) return FLAG_DOUBT;
+  return r->entered == YES ? FLAG_HIGH : FLAG_LOW;
+}
+
 static int demand_exact(const model_t *m, long long t) {
   int v = FLAG_LOW, i;
   const record_t *p = NULL;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
-    int doubt, here;
+    int here;
     if (r->accept_step >= t) break;
-    if (acceptance_miss(r)) continue;
-    doubt = schedule_doubt(r);
-    here = doubt ? FLAG_DOUBT : FLAG_HIGH;
-
-    /* its own span; after a miss at the start the design may stop early */
-    if (t >= r->on_step && t < r->end_step) {
-      if (r->miss_seen && t >= r->miss_step)
-        v = merge(v, FLAG_DOUBT);
-      else
-        v = merge(v, here);
-    }
+    here = record_flag(r);
+    if (here == FLAG_LOW) continue;
+    if (t >= r->on_step && t < span_end(r)) v = merge(v, here);
 
     /* the gap from the previous burst's end, when this one was queued by then */
     if (p && t >= p->end_step && t < r->on_step && r->accept_step <= p->end_step + 2) {
       long long away = r->turn_on_step - p->end_step;
       int near = r->accept_step >= p->end_step - 2 || (away >= (long long)m->gap - 2 && away <= (long long)m->gap + 2);
-      int bridge;
-      if (near || doubt || schedule_doubt(p) || p->miss_seen)
-        bridge = FLAG_DOUBT;
-      else
-        bridge = away <= (long long)m->gap ? FLAG_HIGH : FLAG_LOW;
-      v = merge(v, bridge);
+      if (near || here == FLAG_DOUBT || record_flag(p) == FLAG_DOUBT || p->miss_seen)
+        v = merge(v, FLAG_DOUBT);
+      else if (away <= (long long)m->gap)
+        v = merge(v, FLAG_HIGH);
     }
     p = r;
   }
@@ -349,26 +422,21 @@ static int burst_exact(const model_t *m, long long t) {
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
     if (r->accept_step >= t) break;
-    if (r->miss_seen && t > r->miss_step) continue;
-    if (t < r->on_step || t >= r->end_step) continue;
-    v = merge(v, (acceptance_miss(r) || schedule_doubt(r)) ? FLAG_DOUBT : FLAG_HIGH);
+    if (t >= r->on_step && t < span_end(r)) v = merge(v, record_flag(r));
   }
   return v;
 }
 
+/* The engine's hold: from acceptance to the decision, and the burst after it */
 static int queued_exact(const model_t *m, long long t) {
   int v = FLAG_LOW, i;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
-    if (r->accept_step >= t) break;
-    if (r->miss_seen && t > r->miss_step) continue;
-    if (acceptance_miss(r) || schedule_doubt(r)) {
+    if (r->accept_step > t) break;
+    if (t <= r->accept_step + 1)
       v = merge(v, FLAG_DOUBT);
-    } else if (t < r->start_step) {
-      v = merge(v, FLAG_HIGH);
-    } else if (t < r->end_step) {
-      v = merge(v, FLAG_DOUBT); /* may leave the queue at its start */
-    }
+    else if (t < r->start_step)
+      v = merge(v, record_flag(r));
   }
   return v;
 }
@@ -394,11 +462,7 @@ static int check_deadlines(model_t *m) {
   for (i = 0; i < m->nrec; i++) {
     record_t *r = &m->rec[i];
     if (!r->decided || r->resolved || r->miss_seen) continue;
-    if (r->deadline < 0) {
-      if (resolve(m, r, RBL_GM_SERVED)) return 1;
-      continue;
-    }
-    if (m->now <= r->deadline + misses_since(m, r->deadline - 32)) continue;
+    if (r->deadline >= 0 && m->now <= r->deadline) continue;
     if (r->expect & (1u << RBL_GM_SERVED)) {
       if (resolve(m, r, RBL_GM_SERVED)) return 1;
       continue;
@@ -421,8 +485,6 @@ static int on_miss(model_t *m, unsigned tag, int reason) {
       break;
     }
   }
-  m->miss_ring[m->miss_head] = m->now;
-  m->miss_head = (m->miss_head + 1) % MISS_RING;
   m->stat[RBL_GM_ST_MISSED]++;
   m->stat[RBL_GM_ST_MISS_BASE + reason]++;
   if (m->trace) printf("grant model: step %lld miss of tag 0x%04x for %s\n", m->now, tag, outcome_name[reason]);
@@ -433,17 +495,34 @@ static int on_miss(model_t *m, unsigned tag, int reason) {
   r->miss_seen = 1;
   r->miss_reason = reason;
   r->miss_step = m->now;
-  if (!r->decided) {
-    /* a reason of acceptance that the record is known not to have */
-    if ((reason <= RBL_GM_PAST && r->order_or_past < 0) || (reason == RBL_GM_LEAD && r->lead_state == LEAD_NO))
-      return fail(m, "%s reported missed for %s, which does not apply to it", text, outcome_name[reason]);
-    return 0;
+
+  /* when it may come */
+  if (reason <= RBL_GM_LEAD && m->now < r->accept_step + ACCEPT_REPORT)
+    return fail(m, "%s reported missed (%s) less than %d cycles after acceptance", text, outcome_name[reason],
+                ACCEPT_REPORT);
+  if (reason > RBL_GM_LEAD && m->now < r->start_step)
+    return fail(m, "%s reported missed (%s) before its start", text, outcome_name[reason]);
+  if (reason <= RBL_GM_LEAD && r->accepted_final && !(r->expect & (1u << reason)))
+    return fail(m, "%s reported missed for %s, which does not apply to it", text, outcome_name[reason]);
+
+  /* acceptance misses leave in acceptance order */
+  if (reason <= RBL_GM_LEAD) {
+    for (i = 0; i < m->nrec && &m->rec[i] != r; i++) {
+      const record_t *q = &m->rec[i];
+      if (q->accepted_final && q->entered == NO && !q->miss_seen && q->accept_step < r->accept_step) {
+        char earlier[160];
+        describe(q, earlier, sizeof earlier);
+        return fail(m, "%s reported missed before %s, which was accepted earlier", text, earlier);
+      }
+    }
   }
+
+  if (!r->decided) return 0;
   if (!(r->expect & (1u << reason))) {
     outcome_list(r->expect, set, sizeof set);
     return fail(m, "%s reported missed for %s, the specification gives %s", text, outcome_name[reason], set);
   }
-  if (r->deadline >= 0 && m->now > r->deadline + misses_since(m, r->deadline - 32))
+  if (r->deadline >= 0 && m->now > r->deadline)
     return fail(m, "%s reported missed (%s) after its deadline, step %lld", text, outcome_name[reason], r->deadline);
   return resolve(m, r, reason);
 }
@@ -462,72 +541,55 @@ static void on_accept(model_t *m, const int *in) {
   r->start_step = m->now + r->lead;
   r->end_step = r->start_step + r->size;
   r->turn_on_step = r->start_step - (long long)m->guard - (long long)m->warmup;
-  r->on_step = r->turn_on_step > m->now ? r->turn_on_step : m->now + 1;
+  r->on_step = r->turn_on_step > m->now + 2 ? r->turn_on_step : m->now + 2;
   r->tx_drop_step = -1;
   r->miss_reason = -1;
 
-  /* order, then past, then lead */
-  r->order_or_past = -1;
-  if (m->has_prev && (int32_t)(start - m->prev_end) < 0)
-    r->order_or_past = RBL_GM_ORDER;
-  else if (r->lead <= 0)
-    r->order_or_past = RBL_GM_PAST;
-  r->lead_state = (r->order_or_past < 0 && (uint32_t)r->lead < m->warmup) ? LEAD_WAIT : LEAD_NO;
+  r->order_prev = m->has_prev && m->now - m->prev_end_step <= FORGET &&
+                  (int32_t)(start - (m->prev_start + m->prev_size)) < 0;
+  r->past = r->lead <= 0;
+  r->lead_rule = !r->past && (uint32_t)r->lead < m->warmup;
+  r->late_ok = r->lead <= 2 || (m->has_prev && m->prev_size == 0 && m->prev_start == start);
+  r->entered = DOUBT;
+
   m->has_prev = 1;
-  m->prev_end = start + r->size;
+  m->prev_start = start;
+  m->prev_size = r->size;
+  m->prev_end_step = r->end_step;
   m->tag_outcome[r->tag] = RBL_GM_PENDING;
   m->tag_accept[r->tag] = r->accept_step;
   m->tag_lead[r->tag] = r->lead;
   m->stat[RBL_GM_ST_ACCEPTED]++;
-
-  if (r->order_or_past >= 0) {
-    r->expect = 1u << r->order_or_past;
-    set_deadline(r);
-    r->decided = 1;
-  }
   if (m->trace) {
     char text[160];
     describe(r, text, sizeof text);
-    printf("grant model: accepted %s%s\n", text, r->order_or_past >= 0 ? (r->order_or_past ? ", past" : ", order") : "");
+    printf("grant model: accepted %s\n", text);
   }
 }
 
 /* Work on one record at this step */
-static int record_step(model_t *m, record_t *r) {
+static int record_step(model_t *m, int index) {
+  record_t *r = &m->rec[index];
   long long n = m->now;
   const hist_t *h = hist_at(m, n);
 
-  if (n > r->accept_step + DECIDE && n <= r->start_step + DECIDE && !h->sync) r->sync_broken = 1;
-
-  /* acceptance window closed */
-  if (n == r->accept_step + DECIDE) {
-    int acked = seen_over(m, r->accept_step - DECIDE, n, F_ACKED);
-    r->allowed_at_accept = seen_over(m, r->accept_step - DECIDE, n, F_ALLOWED) == 2;
-    if (seen_over(m, r->accept_step - DECIDE, n, F_SYNC) != 2) r->sync_broken = 1;
-    if (r->lead_state == LEAD_WAIT) {
-      r->lead_state = acked == 1 ? LEAD_YES : acked == 2 ? LEAD_NO : LEAD_DOUBT;
-      if (r->lead_state == LEAD_YES) {
-        r->expect = 1u << RBL_GM_LEAD;
-        if (settle(m, r)) return 1;
-      }
-    }
-  }
+  if (n > r->accept_step + ACCEPT_WINDOW && n <= r->start_step + START_WINDOW && !h->sync) r->sync_broken = 1;
+  if (!r->accepted_final && n >= r->accept_step + ACCEPT_WINDOW && accept_rules(m, index)) return 1;
 
   /* the transmitter by start minus guard */
   if (n == r->start_step - (long long)r->guard + GUARD_SLACK) r->guard_ok = h->acked;
 
-  /* start window closed */
-  if (!r->decided && n == r->start_step + DECIDE) {
-    r->expect = start_outcomes(m, r);
-    if (r->lead_state == LEAD_DOUBT) r->expect |= 1u << RBL_GM_LEAD;
-    r->reachable = r->order_or_past < 0 && r->lead >= 0 && (uint32_t)r->lead >= r->warmup &&
-                   r->allowed_at_accept && !r->sync_broken;
+  /* outcome window closed */
+  if (r->accepted_final && !r->decided && n >= r->start_step - 1 + START_WINDOW) {
+    r->expect |= start_outcomes(m, r);
+    r->reachable = r->order == NO && !r->past && (uint32_t)r->lead >= r->warmup && r->allowed_at_accept &&
+                   !r->sync_broken;
     if (settle(m, r)) return 1;
   }
 
   /* the burst itself: TX requests stay up while the receiver is in sync */
-  if (n > r->start_step + DECIDE && n < r->end_step && r->tx_drop_step < 0) {
-    if (seen_over(m, n - DECIDE, n, F_SYNC) == 2 && h->tx_req < m->tx_domains) r->tx_drop_step = n;
+  if (n > r->start_step + START_WINDOW && n < r->end_step && r->tx_drop_step < 0) {
+    if (seen_over(m, n - START_WINDOW, n, F_SYNC) == 2 && h->tx_req < m->tx_domains) r->tx_drop_step = n;
   }
   if (n == r->end_step) {
     char text[160];
@@ -540,17 +602,18 @@ static int record_step(model_t *m, record_t *r) {
   return 0;
 }
 
+/* Ready against the records that may be, and the records that must be, in the queue */
 static int check_ready(model_t *m, int ready) {
   int i, possible = 0, certain = 0;
   long long n = m->now;
   if (m->in_reset || n < m->reset_exit + 3) return 0;
   for (i = 0; i < m->nrec; i++) {
     const record_t *r = &m->rec[i];
+    int likely_in;
     if (r->accept_step > n - 1) continue;
-    if (r->miss_seen ? n <= r->miss_step + QUEUE_SLACK
-                     : (!r->resolved || n <= r->end_step + QUEUE_SLACK || n <= r->deadline + QUEUE_SLACK))
-      possible++;
-    if (!acceptance_miss(r) && r->lead_state == LEAD_NO && !r->miss_seen && n < r->start_step - QUEUE_SLACK) certain++;
+    if (n <= r->accept_step + 2 || (r->entered != NO && n <= r->start_step + QUEUE_SLACK)) possible++;
+    likely_in = r->accepted_final ? r->entered == YES : !r->order_prev && !r->past && !r->lead_rule;
+    if (likely_in && !r->miss_seen && n < r->start_step - 1 - QUEUE_SLACK) certain++;
   }
   if (!ready && possible < m->depth)
     return fail(m, "o_grant_ready low with at most %d of %d records queued", possible, m->depth);
@@ -599,7 +662,7 @@ static int check_status(model_t *m) {
   for (i = 0; i < m->nstatus; i++) {
     status_check_t *c = &m->status[i];
     long long a = c->first - FLAG_SLACK, b = c->last + FLAG_SLACK;
-    int want;
+    int want, allowed;
     if (m->now <= b) {
       m->status[j++] = *c;
       continue;
@@ -608,11 +671,12 @@ static int check_status(model_t *m) {
     want = known_over(m, burst_exact, a, b);
     if (want != FLAG_DOUBT && want != c->burst)
       bad = fail(m, "STATUS.BURST read %d in steps %lld..%lld, expected %d", c->burst, c->first, c->last, want);
-    if (!bad && seen_over(m, a, b, F_ALLOWED) == 2) {
-      want = known_over(m, demand_exact, a, b);
-      if (want != FLAG_DOUBT && want != c->demand)
-        bad = fail(m, "STATUS.DEMAND read %d in steps %lld..%lld, expected %d", c->demand, c->first, c->last, want);
-    }
+
+    /* demand is gated by the state's transmit permission */
+    allowed = seen_over(m, a, b, F_ALLOWED);
+    want = allowed == 1 ? FLAG_LOW : allowed == 2 ? known_over(m, demand_exact, a, b) : FLAG_DOUBT;
+    if (!bad && want != FLAG_DOUBT && want != c->demand)
+      bad = fail(m, "STATUS.DEMAND read %d in steps %lld..%lld, expected %d", c->demand, c->first, c->last, want);
   }
   m->nstatus = j;
   return bad;
@@ -665,6 +729,7 @@ static void model_reset(model_t *m) {
   m->has_prev = 0;
   m->nstatus = 0;
   m->nentry = 0;
+  m->nwrites = 0;
   m->guard = RST_GUARD;
   m->warmup = RST_WARMUP;
   m->gap = RST_GAP;
@@ -685,7 +750,6 @@ void *rbl_psm_grant_model_new(int grant_depth, int tx_domains) {
   m->now = -1;
   m->in_reset = 1;
   m->trace = getenv("RBL_GRANT_MODEL_TRACE") != NULL;
-  for (i = 0; i < MISS_RING; i++) m->miss_ring[i] = -1000;
   for (i = 0; i < 65536; i++) {
     m->tag_outcome[i] = -1;
     m->tag_accept[i] = -1;
@@ -706,7 +770,7 @@ long long rbl_psm_grant_model_now(void *handle) { return ((model_t *)handle)->no
 int rbl_psm_grant_model_step(void *handle, const int *in) {
   model_t *m = (model_t *)handle;
   hist_t *h;
-  int i, state, prev_state;
+  int i, j, state, prev_state;
 
   m->now++;
   h = &m->hist[(unsigned long long)m->now % HIST];
@@ -733,9 +797,8 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
     return 1;
 
   for (i = 0; i < m->nrec; i++) {
-    record_t *r = &m->rec[i];
-    if (m->now == r->start_step) r->tx_port_at_start = in[RBL_GM_IN_TX_PORT] != 0;
-    if (record_step(m, r)) return 1;
+    if (m->now == m->rec[i].start_step) m->rec[i].tx_port_at_start = in[RBL_GM_IN_TX_PORT] != 0;
+    if (record_step(m, i)) return 1;
   }
 
   /* low-power entries */
@@ -757,9 +820,21 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   if (check_doze(m)) return 1;
   if (check_status(m)) return 1;
 
-  /* a register write takes effect from the next cycle */
-  if (in[RBL_GM_IN_APB_WRITE])
-    apply_write(m, in[RBL_GM_IN_APB_ADDR], (uint32_t)in[RBL_GM_IN_APB_WDATA], in[RBL_GM_IN_APB_STRB]);
+  /* register writes reach the scheduler WRITE_DELAY cycles later */
+  for (i = 0, j = 0; i < m->nwrites; i++) {
+    if (m->now >= m->writes[i].step + WRITE_DELAY)
+      apply_write(m, m->writes[i].addr, m->writes[i].data, m->writes[i].strb);
+    else
+      m->writes[j++] = m->writes[i];
+  }
+  m->nwrites = j;
+  if (in[RBL_GM_IN_APB_WRITE] && m->nwrites < 4) {
+    m->writes[m->nwrites].step = m->now;
+    m->writes[m->nwrites].addr = in[RBL_GM_IN_APB_ADDR];
+    m->writes[m->nwrites].data = (uint32_t)in[RBL_GM_IN_APB_WDATA];
+    m->writes[m->nwrites].strb = in[RBL_GM_IN_APB_STRB];
+    m->nwrites++;
+  }
 
   if ((m->now & 255) == 0) purge(m);
   return 0;
@@ -812,8 +887,8 @@ void rbl_psm_grant_model_dump(void *handle) {
     const record_t *r = &m->rec[i];
     describe(r, text, sizeof text);
     outcome_list(r->expect, set, sizeof set);
-    printf("  %s turn-on %lld on %lld end %lld lead-rule %d expect %s%s outcome %s\n", text, r->turn_on_step, r->on_step,
-           r->end_step, r->lead_state, set, r->decided ? "" : " (open)", r->resolved ? outcome_name[r->outcome] : "-");
+    printf("  %s turn-on %lld on %lld end %lld queued %d expect %s%s outcome %s\n", text, r->turn_on_step, r->on_step,
+           r->end_step, r->entered, set, r->decided ? "" : " (open)", r->resolved ? outcome_name[r->outcome] : "-");
   }
   fflush(stdout);
 }

@@ -157,21 +157,15 @@ function automatic void grant_check_later(input bit ok, input string what);
   if (grant_deferred == "") grant_deferred = what;
 endfunction
 
-// Limit on a long wait, enforced by a clocked check so the waiting process
-// sleeps on the signal itself
-longint grant_deadline = 0;
-string grant_deadline_what = "";
-
-always @(posedge clk)
-  if (grant_deadline != 0 && cyc > grant_deadline) tb_fail({"time-out waiting for ", grant_deadline_what});
-
+// Limit on a long wait, by the testbench's clocked check, so the waiting
+// process can sleep on the signal itself
 function automatic void grant_limit(input longint limit, input string what);
-  grant_deadline = cyc + limit;
-  grant_deadline_what = what;
+  wait_deadline = cyc + limit;
+  wait_what = what;
 endfunction
 
 function automatic void grant_unlimit();
-  grant_deadline = 0;
+  wait_deadline = 0;
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -214,6 +208,7 @@ task automatic grant_configure(input int guard, input int gap);
   reg_write(ADDR_GUARD, 32'(guard));
   reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
   reg_write(ADDR_GAP, 32'(gap));
+  wait_cycles(4);
   @(negedge clk);
   check(grant_guard() == guard && grant_warmup() == grant_warmup_rule() && grant_gap() == gap,
         "grant model follows the GUARD, WARMUP and GAP writes");
@@ -453,20 +448,14 @@ endtask
 
 // Records in start order with random gaps, leads and sizes; now and then a
 // batch that queues up, a record that lands while the transmitter powers
-// down, an overlapping record or one already past. Either of the last two
-// follows an in-order record, an overlapping one lies inside it and a past
-// one ends before it is sent, so that each is an order miss and leaves the
-// records after it in order under any reading of the order rule; grant_order
-// covers the rule itself.
+// down, an overlapping record or one already past
 task automatic grant_train_source();
   logic [TIME_W-1:0] next_start;
   logic [TIME_W-1:0] last_start;
   int last_size;
-  bit after_special;
   next_start = local_time + 32'(grant_warmup() + grant_guard() + 1000);
   last_start = next_start;
   last_size = 1;
-  after_special = 1'b1;
   while (grant_train_run) begin
     int batch;
     int lead;
@@ -486,7 +475,6 @@ task automatic grant_train_source();
           last_size = grant_pick_size();
           last_start = start;
           next_start = start + 32'(last_size);
-          after_special = 1'b0;
           grant_send(start, SIZE_W'(last_size), 1'b0, grant_new_tag());
           grant_train_records++;
           grant_train_wait_source();
@@ -501,24 +489,18 @@ task automatic grant_train_source();
     if (signed'(start - local_time) < lead) start = local_time + 32'(lead);
     for (int i = 0; i < batch && grant_train_run; i++) begin
       int size;
-      int offset;
       size = grant_pick_size();
       roll = int'($urandom % 100);
-      if (roll < 3 && !after_special) begin
-        offset = int'($urandom % last_size);
-        grant_send(last_start + 32'(offset), SIZE_W'(1 + $urandom % (last_size - offset)), 1'b0, grant_new_tag());
-        after_special = 1'b1;
-      end else if (roll < 5 && !after_special) begin
-        offset = 1 + int'($urandom % 2000);
-        grant_send(local_time - 32'(offset), SIZE_W'(1 + $urandom % offset), 1'b0, grant_new_tag());
-        after_special = 1'b1;
+      if (roll < 3) begin
+        grant_send(last_start + 32'($urandom % last_size), SIZE_W'(size), 1'b0, grant_new_tag());
+      end else if (roll < 5) begin
+        grant_send(local_time - 32'(1 + $urandom % 2000), SIZE_W'(size), 1'b0, grant_new_tag());
       end else begin
         grant_send(start, SIZE_W'(size), 1'b0, grant_new_tag());
         last_start = start;
         last_size = size;
         next_start = start + 32'(size);
         start = next_start + 32'(grant_pick_gap());
-        after_special = 1'b0;
       end
       grant_train_records++;
     end
@@ -766,9 +748,9 @@ task automatic test_grant_order();
   grant_expect_outcome(tag[2], GM_SERVED, "lead of one cycle with the transmitter on");
   grant_drain();
 
-  // The order rule looks at the record accepted just before, even when that
-  // one was missed: after a past or an out-of-order record, a record that
-  // overlaps an earlier one is in order.
+  // The order rule also looks at the last record that went into the queue,
+  // so a record overlapping it is out of order even after a past or an
+  // out-of-order record.
   for (int i = 0; i < 6; i++) tag[i] = grant_new_tag();
   @(negedge clk);
   s = local_time + 32'(grant_warmup() + grant_guard() + 8000);
@@ -778,7 +760,7 @@ task automatic test_grant_order();
   grant_send(s + 20_000, 17'd1000, 1'b0, tag[3]);
   grant_send(s + 17_000, 17'd100, 1'b0, tag[4]);
   grant_send(s + 20_500, 17'd200, 1'b0, tag[5]);
-  expect_outcome = '{GM_SERVED, MISS_ORDER, GM_SERVED, GM_SERVED, MISS_ORDER, GM_SERVED, 0, 0};
+  expect_outcome = '{GM_SERVED, MISS_ORDER, MISS_ORDER, GM_SERVED, MISS_ORDER, MISS_ORDER, 0, 0};
   for (int i = 0; i < 6; i++) grant_expect_outcome(tag[i], expect_outcome[i], $sformatf("order after a miss, case %0d", i));
   grant_finish();
 endtask
@@ -1003,7 +985,7 @@ task automatic test_grant_tx_reversal();
   int lead;
   grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(2), .gap(1000));
   grant_tx_times(31_104, 12_442);  // lock 50 us, power-down 20 us
-  reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
+  grant_configure(64, 1000);
   warmup = grant_warmup();
   guard = grant_guard();
   metric("warmup", $sformatf("%0d", warmup));
