@@ -101,7 +101,6 @@ Each item names what fails or is missing and why. Runs that fail stand in
 |---|---|
 | Timebase-fault wake latency | `ctl_wake_sleep` measures 821 cycles from the watchdog threshold (last tick plus `WDOG.THRESH`) to the first power request, against 6. An earlier run of the same stimulus measured 5. Not yet traced. |
 | Late acknowledgment review case | `ctl_review_late_ack` runs into its cycle watchdog. Not yet traced, so the late-acknowledgment re-arm is covered at the top level only by `sleep_reset_sleep_mid_arm` and by the engine's own assertions. |
-| Grant order rule | `grant_order` fails: the grant model reports an order miss on one record where the design's order rule (start before the end of the last queued record) and the model's reading of it disagree. Which side the specification supports is not settled yet. |
 | Local time wrap at the top level | `grant_time_wrap` cannot bring the local time near 2^32 within a run, so the wrap is checked only in the grant scheduler's own assertions. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Timing | The synthesis tool meets 622.08 MHz by its layout estimate with 3 ps to spare, but its timing report before repair shows −251 ps on register-block counters, the estimator's error register and the grant scheduler's offsets. Place and route has not been run. |
