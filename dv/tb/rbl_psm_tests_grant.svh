@@ -326,13 +326,9 @@ task automatic grant_status_check();
   rbl_psm_grant_model_status_read(gm, first, rbl_psm_grant_model_now(gm), int'(data[14]), int'(data[13]));
 endtask
 
-function automatic logic [31:0] grant_ctrl(input bit ps_en, input int mode);
-  return 32'(ps_en) | (32'(mode) << 1);
-endfunction
-
 // Full power: power saving off sends any low-power state to active-held
 task automatic grant_full_power();
-  reg_write(ADDR_CTRL, grant_ctrl(1'b0, 0));
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
   grant_limit(8, "active state after power saving is switched off");
   wait (state == ST_ACTIVE_HELD || state == ST_ACTIVE_FREE);
   grant_unlimit();
@@ -341,7 +337,7 @@ task automatic grant_full_power();
 endtask
 
 task automatic grant_enter(input int mode, input psm_state_e want, input longint limit = 1_000_000);
-  reg_write(ADDR_CTRL, grant_ctrl(1'b1, mode));
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, mode));
   wait_state(want, limit, "grant test mode entry");
   @(negedge clk);
 endtask
@@ -537,9 +533,9 @@ task automatic test_grant_train();
     grant_train_source();
   join_none
   for (int round = 0; round < rounds; round++) begin
-    reg_write(ADDR_CTRL, grant_ctrl(1'b1, 0));
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
     grant_train_for(4 * FRAME_CYCLES);
-    reg_write(ADDR_CTRL, grant_ctrl(1'b0, 0));
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
     grant_train_for(FRAME_CYCLES);
   end
   grant_train_run = 1'b0;
@@ -956,7 +952,7 @@ task automatic test_grant_aware_queued();
   grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(2));
   grant_sleep_timers();
   grant_wait_lock();
-  reg_write(ADDR_CTRL, grant_ctrl(1'b1, 1));
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
   grant_queued_round(ST_SLEEP_AWARE, ST_ASLEEP, "sleep-aware");
   grant_queued_round(ST_LISTEN, ST_ASLEEP, "listen");
 
@@ -964,7 +960,7 @@ task automatic test_grant_aware_queued();
   grant_full_power();
   reg_write(ADDR_T_LOWPOWER, 32'd40);
   wait_state(ST_ACTIVE_FREE, 400_000, "active-free before watchful sleep");
-  reg_write(ADDR_CTRL, grant_ctrl(1'b1, 2));
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 2));
   wait_state(ST_WATCH_OFF, 8 * FRAME_CYCLES, "watch-off");
   grant_queued_round(ST_WATCH_ON, ST_WATCH_OFF, "watch-on");
   grant_full_power();
