@@ -6,6 +6,18 @@ GATESYN ?= gatesyn
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
+# The team's simulator is the default; SIM=verilator selects the open one
+SIM ?= poppy
+TEAM_SIM_COMPILE = $(POPPY_COMPILE)
+TEAM_SIM_RUN = $(POPPY_RUN)
+
+# Tools that CI needs from this file
+.PHONY: check-team-tools
+check-team-tools:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
 # Simulation: one compile per bench and build, kept in a cache, then one run per test
 POPPY_COMPILE = $(POPPY) elab -F rtl/rbl_psm.f -F dv/tb/{bench}.f --top {bench} {params} \
 	--timescale 1ps/1fs > /dev/null
