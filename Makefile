@@ -1,10 +1,9 @@
 # Rubellite-PSM build and check targets
 SHELL := /bin/bash
+.DEFAULT_GOAL := all
 BUILDS := min default max
 OUT := build
 JOBS ?= $(shell nproc)
-SIM ?= poppy
-
 include tools/tools.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
@@ -23,8 +22,8 @@ ifeq ($(SIM),verilator)
   SIM_COMPILE = $(VERILATOR_COMPILE)
   SIM_RUN = $(VERILATOR_RUN)
 else
-  SIM_COMPILE = $(POPPY_COMPILE)
-  SIM_RUN = $(POPPY_RUN)
+  SIM_COMPILE = $(TEAM_SIM_COMPILE)
+  SIM_RUN = $(TEAM_SIM_RUN)
 endif
 
 .PHONY: all lint elab test synth
