@@ -25,10 +25,12 @@ point number with 15 integer and ``FRAC_WIDTH`` fraction bits, and software sees
 it as 15.32.
 
 The local time ``o_local_time`` is a free-running 32-bit count of main cycles,
-zero at the first cycle after the main reset, wrapping at 2^32. Grant start
-times are given in it. All comparisons of local times are modular: time ``a``
-is before ``b`` when the 32-bit difference ``b - a`` read as signed is
-positive.
+zero at the first cycle after the main reset, wrapping at 2^32. The top-level
+parameter ``LOCAL_TIME_START`` sets that first value instead. It is 0 in every
+shipped build, and only the test build ``wrap`` moves it, so that a simulation
+reaches the wrap. Grant start times are given in the local time. All
+comparisons of local times are modular: time ``a`` is before ``b`` when the
+32-bit difference ``b - a`` read as signed is positive.
 
 The frame strobe is a one-cycle internal pulse at every frame start. While the
 framer is in sync it follows ``i_frame_sync`` by two cycles. There is exactly

@@ -10,7 +10,8 @@ module rbl_psm
     parameter int NUM_CLASSES = 8,
     parameter int NUM_DOMAINS = 6,
     parameter int FRAC_WIDTH = 32,
-    parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_DEFAULT
+    parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_DEFAULT,
+    parameter logic [TIME_W-1:0] LOCAL_TIME_START = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -223,9 +224,10 @@ module rbl_psm
 
   // Sleep timebase
   rbl_psm_timebase #(
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .FRAC_WIDTH (FRAC_WIDTH),
-      .DOMAIN_KIND(DOMAIN_KIND)
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .FRAC_WIDTH      (FRAC_WIDTH),
+      .DOMAIN_KIND     (DOMAIN_KIND),
+      .LOCAL_TIME_START(LOCAL_TIME_START)
   ) u_timebase (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -308,7 +310,8 @@ module rbl_psm
 
   // Grant look-ahead and transmit scheduler
   rbl_psm_grant_sched #(
-      .GRANT_DEPTH(GRANT_DEPTH)
+      .GRANT_DEPTH     (GRANT_DEPTH),
+      .LOCAL_TIME_START(LOCAL_TIME_START)
   ) u_grant_sched (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -8,7 +8,8 @@
 module rbl_psm_grant_sched
   import rbl_psm_pkg::*;
 #(
-    parameter int GRANT_DEPTH = 16
+    parameter int GRANT_DEPTH = 16,
+    parameter logic [TIME_W-1:0] LOCAL_TIME_START = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -122,12 +123,13 @@ module rbl_psm_grant_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      time_next_r <= TIME_ONE;
-      time_after_next_r <= TIME_TWO;
-      lead_limit_r <= TIME_W'(RST_WARMUP) - TIME_ONE;
-      window_limit_r <= TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
-      gap_limit_r <= TIME_W'(RST_GAP) + TIME_ONE;
-      gap_window_limit_r <= TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
+      time_next_r <= LOCAL_TIME_START + TIME_ONE;
+      time_after_next_r <= LOCAL_TIME_START + TIME_TWO;
+      lead_limit_r <= LOCAL_TIME_START + TIME_W'(RST_WARMUP) - TIME_ONE;
+      window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
+      gap_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_ONE;
+      gap_window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET)
+          + TIME_ONE;
     end else begin
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
@@ -626,7 +628,7 @@ module rbl_psm_grant_sched
 
   // Local time the offsets rely on
   a_time_starts :
-  assert property (@(posedge i_clk) $rose(i_rst_n) |-> i_local_time == '0);
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> i_local_time == LOCAL_TIME_START);
   a_time_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

@@ -4,7 +4,8 @@ module rbl_psm_timebase
 #(
     parameter int NUM_DOMAINS = 6,
     parameter int FRAC_WIDTH = 32,
-    parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_DEFAULT
+    parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_DEFAULT,
+    parameter logic [TIME_W-1:0] LOCAL_TIME_START = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -218,8 +219,9 @@ module rbl_psm_timebase
   rbl_psm_timebase_main #(
       .NUM_DOMAINS(NUM_DOMAINS),
       .FRAC_WIDTH (FRAC_WIDTH),
-      .DOMAIN_KIND(DOMAIN_KIND),
-      .WAKE_W     (WAKE_W)
+      .DOMAIN_KIND     (DOMAIN_KIND),
+      .WAKE_W          (WAKE_W),
+      .LOCAL_TIME_START(LOCAL_TIME_START)
   ) u_main (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

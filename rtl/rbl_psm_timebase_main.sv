@@ -12,7 +12,8 @@ module rbl_psm_timebase_main
     parameter int NUM_DOMAINS = 6,
     parameter int FRAC_WIDTH = 32,
     parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_DEFAULT,
-    parameter int WAKE_W = 33
+    parameter int WAKE_W = 33,
+    parameter logic [TIME_W-1:0] LOCAL_TIME_START = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -118,11 +119,13 @@ module rbl_psm_timebase_main
   } arm_state_e;
 
   // Local time
+  // LOCAL_TIME_START is 0 in every shipped build. Only the test build moves it,
+  // to bring the 2^32 wrap within a simulation run.
   logic [TIME_W-1:0] time_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      time_r <= '0;
+      time_r <= LOCAL_TIME_START;
     end else begin
       time_r <= time_r + 1'b1;
     end

@@ -8,7 +8,8 @@ module rbl_psm_tb
     parameter int NUM_CLASSES = 8,
     parameter int NUM_DOMAINS = 6,
     parameter int FRAC_WIDTH = 32,
-    parameter int BUILD = 1
+    parameter int BUILD = 1,
+    parameter logic [31:0] LOCAL_TIME_START = '0
 );
 
   localparam domain_kinds_t DOMAIN_KIND = BUILD == 0 ? DOMAIN_KIND_MIN :
@@ -184,8 +185,9 @@ module rbl_psm_tb
       .GRANT_DEPTH(GRANT_DEPTH),
       .NUM_CLASSES(NUM_CLASSES),
       .NUM_DOMAINS(NUM_DOMAINS),
-      .FRAC_WIDTH (FRAC_WIDTH),
-      .DOMAIN_KIND(DOMAIN_KIND)
+      .FRAC_WIDTH      (FRAC_WIDTH),
+      .DOMAIN_KIND     (DOMAIN_KIND),
+      .LOCAL_TIME_START(LOCAL_TIME_START)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
