@@ -536,52 +536,123 @@ module rbl_psm_regs
   end
 
   // Event counters
+  localparam int CHUNK_W = 4;
+  localparam int CHUNKS = DATA_W / CHUNK_W;
+
+  typedef logic [CHUNKS-1:0] chunk_flags_t;
+
+  function automatic chunk_flags_t full_chunks(input logic [DATA_W-1:0] value);
+    chunk_flags_t full;
+    for (int c = 0; c < CHUNKS; c++) begin
+      full[c] = &value[c*CHUNK_W+:CHUNK_W];
+    end
+    return full;
+  endfunction
+
+  // Plus 0 to 2 with saturation, with the carry out of the low chunk given.
+  // The carries into the upper chunks come from registered all-ones flags
+  // rather than from the value, because synthesis rebuilds any carry it can
+  // see as one slow ripple chain.
+  function automatic logic [DATA_W-1:0] count_step(input logic [DATA_W-1:0] value,
+                                                   input chunk_flags_t full, input logic [1:0] step,
+                                                   input logic low_carry);
+    logic [DATA_W-1:0] sum;
+    logic carry;
+
+    sum[CHUNK_W-1:0] = value[CHUNK_W-1:0] + CHUNK_W'(step);
+    carry = low_carry;
+    for (int c = 1; c < CHUNKS; c++) begin
+      sum[c*CHUNK_W+:CHUNK_W] = value[c*CHUNK_W+:CHUNK_W] + CHUNK_W'(carry);
+      carry = carry && full[c];
+    end
+    return carry ? '1 : sum;
+  endfunction
+
   logic [NUM_COUNTERS-1:0] counter_write;
   logic [NUM_COUNTERS-1:0] counter_apply_r;
-  logic [NUM_COUNTERS-1:0] held_event_r;
-  logic [DATA_W-1:0] count_data_r;
-  logic [DATA_W-1:0] count_mask_r;
-  logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_base;
-  logic [NUM_COUNTERS-1:0][DATA_W-1:0] count_nxt;
+  logic [NUM_COUNTERS-1:0][CHUNKS-1:0] count_full_r;
+  logic [DATA_W-1:0] count_selected;
+  logic [DATA_W-1:0] merged_value;
+  logic [DATA_W-1:0] count_merged_r;
+  chunk_flags_t merged_full_r;
+  logic merged_carry_two_r;
+  logic merged_held_r;
+  logic merged_load;
+  logic [DATA_W-1:0] merged_hold;
+  logic [DATA_W-1:0] merged_step;
 
-  // A counter write lands one cycle after its access, so the bus ports stay out
-  // of the adder. In the access cycle the counter holds and keeps its event, and
-  // the cycle after adds that event and its own to the merged value. No read can
-  // see the counter in between, because the next read registers its data two
-  // cycles after the write at the earliest.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counter_apply_r <= '0;
-      held_event_r <= '0;
-      count_data_r <= '0;
-      count_mask_r <= '0;
-    end else begin
-      counter_apply_r <= counter_write;
-      held_event_r <= counter_write & i_events;
-      if (|counter_write) begin
-        count_data_r <= i_pwdata & lane_mask;
-        count_mask_r <= lane_mask;
+  always_comb begin
+    count_selected = '0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (int'(counter_idx) == i) begin
+        count_selected = count_r[i];
       end
     end
   end
 
+  // A counter write is merged in its access cycle and lands in the cycle after,
+  // so the bus ports stay out of the adders. The counter still counts the event
+  // of the access cycle, but the landing discards that and adds it to the merged
+  // value together with its own. No read can see the counter in between, because
+  // the next read registers its data two cycles after the write at the earliest.
+  assign merged_load  = pending_r && pready_r && mapped_r && counter_hit;
+  assign merged_value = (i_pwdata & lane_mask) | (count_selected & ~lane_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_apply_r <= '0;
+      merged_held_r <= 1'b0;
+      count_merged_r <= '0;
+      merged_full_r <= '0;
+      merged_carry_two_r <= 1'b0;
+    end else begin
+      counter_apply_r <= counter_write;
+      merged_held_r   <= |(counter_write & i_events);
+      // The flags of the merged value come from the bus in the access cycle,
+      // so the landing needs no carry that depends on the value.
+      if (merged_load) begin
+        count_merged_r <= merged_value;
+        merged_full_r <= full_chunks(merged_value);
+        merged_carry_two_r <= merged_value[CHUNK_W-1:1] == '1;
+      end
+    end
+  end
+
+  // One counter lands at a time, so the merged sums are shared
+  assign merged_hold = count_step(
+      count_merged_r, merged_full_r, {1'b0, merged_held_r}, merged_held_r && merged_full_r[0]
+  );
+  assign merged_step = count_step(
+      count_merged_r,
+      merged_full_r,
+      merged_held_r ? 2'd2 : 2'd1,
+      merged_held_r ? merged_carry_two_r : merged_full_r[0]
+  );
+
+  // Events come late from the other units, so they only pick between sums
+  // that are ready.
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
-    logic [1:0] step;
-    logic carry;
-    logic [DATA_W-1:0] sum;
+    logic [DATA_W-1:0] count_up;
+    logic [DATA_W-1:0] count_nxt;
 
     assign counter_write[i] = write_enable && counter_hit && int'(counter_idx) == i;
-    assign count_base[i] = counter_apply_r[i] ? count_data_r | (count_r[i] & ~count_mask_r)
-        : count_r[i];
-    assign step = 2'(held_event_r[i]) + 2'(i_events[i]);
-    assign {carry, sum} = {1'b0, count_base[i]} + (DATA_W + 1)'(step);
-    assign count_nxt[i] = counter_write[i] ? count_r[i] : sum | {DATA_W{carry}};
+    assign count_up = count_step(count_r[i], count_full_r[i], 2'd1, count_full_r[i][0]);
+
+    always_comb begin
+      if (counter_apply_r[i]) begin
+        count_nxt = i_events[i] ? merged_step : merged_hold;
+      end else begin
+        count_nxt = i_events[i] ? count_up : count_r[i];
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         count_r[i] <= '0;
+        count_full_r[i] <= '0;
       end else begin
-        count_r[i] <= count_nxt[i];
+        count_r[i] <= count_nxt;
+        count_full_r[i] <= full_chunks(count_nxt);
       end
     end
   end
@@ -731,6 +802,11 @@ module rbl_psm_regs
       |counter_apply_r |-> !(|counter_write) && !read_capture);
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_count_check
+    count_flags_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_full_r[i] == full_chunks(
+        count_r[i]
+    ));
+
     count_saturates_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         &count_r[i] && !counter_apply_r[i] |=> &count_r[i]);
