@@ -45,6 +45,7 @@ module rbl_psm_estimator
   // Widths
   localparam int RATIO_W = RATIO_INT_W + FRAC_WIDTH;
   localparam int RATIO_HIGH_W = RATIO_INT_W + 2;
+  localparam int HALF_TIME_W = TIME_W / 2;
   localparam int ALIGN = FRAC_WIDTH - GAIN_W;
   localparam int MUL_ERR_W = 17;
   localparam int PROD_W = MUL_ERR_W + GAIN_W;
@@ -92,6 +93,8 @@ module rbl_psm_estimator
   logic [RATIO_W-1:0] ratio_r;
   logic [TIME_W-1:0] pred_int_r;
   logic [FRAC_WIDTH-1:0] pred_frac_r;
+  logic pred_zero_r;
+  logic pred_round_r;
   logic [TIME_W-1:0] stamp_r;
   logic stamp_valid_r;
 
@@ -100,6 +103,7 @@ module rbl_psm_estimator
   logic was_off_r;
   logic ref_valid_r;
   logic [TICKS_W-1:0] ticks_since_r;
+  logic ticks_full_r;
   logic [TIME_W-1:0] take_time_r;
   logic time_high_r;
   logic [PHASE_W-1:0] wrap_shift_r;
@@ -109,12 +113,19 @@ module rbl_psm_estimator
   logic reload_mode_r;
   logic correct_mode_r;
   logic [TIME_W-1:0] exact_int_r;
-  logic [FRAC_WIDTH-1:0] exact_frac_r;
+  logic [FRAC_WIDTH-1:0] exact_frac_inv_r;
+  logic exact_carry_r;
+  logic [HALF_TIME_W:0] exact_low_r;
+  logic [HALF_TIME_W:0] rounded_low_r;
+  logic [HALF_TIME_W-1:0] stamp_high_r;
+  logic [HALF_TIME_W-1:0] pred_high_inv_r;
   logic [ERR_W-1:0] err_r;
-  logic [ERR_W-1:0] magnitude_r;
+  logic over_thresh_r;
+  logic in_bound_r;
   logic [TICKS_W-1:0] corr_ticks_r;
   logic [PHASE_W-1:0] corr_shift_r;
   logic [GRID_W-1:0] grid_r;
+  logic [GRID_W-1:0] grid_addend_r;
   logic fold_neg_r;
   logic [RUN_W-1:0] outlier_run_r;
   logic [RUN_W-1:0] lock_run_r;
@@ -125,6 +136,7 @@ module rbl_psm_estimator
   // Prediction adder requests and pipeline
   logic seq_op_valid_r;
   logic [FRAC_WIDTH-1:0] seq_op_low_r;
+  logic seq_op_carry_r;
   logic [TIME_W-1:0] seq_op_high_r;
   logic tick_pending_r;
   logic [TIME_W-1:0] tick_hold_r;
@@ -139,7 +151,8 @@ module rbl_psm_estimator
   logic ratio_busy_r;
   logic [FRAC_WIDTH-1:0] ratio_low_r;
   logic ratio_carry_r;
-  logic [RATIO_HIGH_W-1:0] ratio_high_op_r;
+  logic [RATIO_HIGH_W-1:0] ratio_high_sum_r;
+  logic [RATIO_HIGH_W-1:0] ratio_high_up_r;
 
   // Serial units
   logic mul_start;
@@ -165,11 +178,11 @@ module rbl_psm_estimator
   logic tick_commit;
   logic seq_commit;
   logic pipe_seq;
-  logic [FRAC_WIDTH-1:0] issue_low;
-  logic [TIME_W-1:0] issue_high;
-  logic over_thresh;
+  logic [FRAC_WIDTH:0] tick_sum;
+  logic [FRAC_WIDTH:0] seq_sum;
+  logic [ERR_W-1:0] err_folded;
+  logic err_high;
   logic accept;
-  logic in_bound;
   logic [RUN_W-1:0] outlier_run_next;
   logic [RUN_W-1:0] lock_run_next;
   logic [PROD_INT_W-1:0] product_int;
@@ -177,16 +190,16 @@ module rbl_psm_estimator
   logic time_wrap;
   logic [PHASE_W-1:0] wrap_shift_next;
   logic [TIME_W:0] take_delta;
-  logic [GRID_W-1:0] grid_addend;
   logic fold_big;
   logic [TICKS_W-1:0] fold_magnitude;
   logic [FOLD_W-1:0] rate_int;
   logic [FRAC_WIDTH-1:0] rate_frac;
   logic rate_ok;
   logic ratio_issue;
-  logic [FRAC_WIDTH-1:0] ratio_issue_low;
+  logic [FRAC_WIDTH:0] product_low_sum;
+  logic [FRAC_WIDTH:0] rate_low_sum;
   logic [RATIO_HIGH_W-1:0] ratio_issue_high;
-  logic ratio_issue_carry;
+  logic [RATIO_HIGH_W-1:0] ratio_issue_sum;
   logic [RATIO_HIGH_W-1:0] ratio_high_sum;
 
   // Freeze and load both end an update in progress
@@ -205,8 +218,10 @@ module rbl_psm_estimator
   assign tick_stamp_now = tick_pending_r ? tick_hold_r : i_tick_stamp;
   assign issue_tick = tick_now && !pipe_busy_r;
   assign issue_seq = seq_op_valid_r && !tick_now && !pipe_busy_r && !abort;
-  assign issue_low = issue_tick ? ratio_r[FRAC_WIDTH-1:0] : seq_op_low_r;
-  assign issue_high = issue_tick ? TIME_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]) : seq_op_high_r;
+
+  // Both first-half sums are formed, and the late tick only picks one
+  assign tick_sum = {1'b0, pred_frac_r} + {1'b0, ratio_r[FRAC_WIDTH-1:0]};
+  assign seq_sum = {1'b0, pred_frac_r} + {1'b0, seq_op_low_r} + (FRAC_WIDTH + 1)'(seq_op_carry_r);
 
   // A correction in flight is dropped by an abort, a tick never is
   assign pipe_seq = pipe_busy_r && !pipe_tick_r;
@@ -220,6 +235,8 @@ module rbl_psm_estimator
       pipe_tick_r <= 1'b0;
       pred_int_r <= '0;
       pred_frac_r <= '0;
+      pred_zero_r <= 1'b1;
+      pred_round_r <= 1'b1;
       stamp_r <= '0;
       stamp_valid_r <= 1'b0;
     end else begin
@@ -231,8 +248,13 @@ module rbl_psm_estimator
 
       // Second half, whole prediction written at once
       if (tick_commit || seq_commit) begin
-        pred_int_r  <= pred_int_r + pipe_high_op_r + TIME_W'(pipe_carry_r);
-        pred_frac_r <= pipe_low_r;
+        pred_int_r   <= pred_int_r + pipe_high_op_r + TIME_W'(pipe_carry_r);
+        pred_frac_r  <= pipe_low_r;
+
+        // Flags of the fraction, so that the error at a strobe needs no
+        // compare ahead of its adders
+        pred_zero_r  <= pipe_low_r == '0;
+        pred_round_r <= !pipe_low_r[FRAC_WIDTH-1] || pipe_low_r[FRAC_WIDTH-2:0] == '0;
       end
       if (tick_commit) begin
         stamp_r <= pipe_stamp_r;
@@ -247,15 +269,17 @@ module rbl_psm_estimator
       tick_hold_r <= tick_stamp_now;
     end
     if (issue_tick || issue_seq) begin
-      {pipe_carry_r, pipe_low_r} <= {1'b0, pred_frac_r} + {1'b0, issue_low};
-      pipe_high_op_r <= issue_high;
+      {pipe_carry_r, pipe_low_r} <= tick_now ? tick_sum : seq_sum;
+      pipe_high_op_r <= tick_now ? TIME_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]) : seq_op_high_r;
       pipe_stamp_r <= tick_stamp_now;
     end
   end
 
-  // Ratio adder, second half saturates to the 15-bit integer range
-  assign ratio_high_sum = {2'b00, ratio_r[RATIO_W-1:FRAC_WIDTH]} + ratio_high_op_r
-      + RATIO_HIGH_W'(ratio_carry_r);
+  // Ratio adder. The first half forms the low sum and both upper sums, and
+  // the second half picks one by the carry and saturates to the 15-bit
+  // integer range. Only a load changes the ratio in between, and a load
+  // discards the update anyway.
+  assign ratio_high_sum = ratio_carry_r ? ratio_high_up_r : ratio_high_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,11 +301,13 @@ module rbl_psm_estimator
     end
   end
 
+  assign ratio_issue_sum = {2'b00, ratio_r[RATIO_W-1:FRAC_WIDTH]} + ratio_issue_high;
+
   always_ff @(posedge i_clk) begin
     if (ratio_issue) begin
-      {ratio_carry_r, ratio_low_r} <= {1'b0, ratio_r[FRAC_WIDTH-1:0]} + {1'b0, ratio_issue_low}
-          + (FRAC_WIDTH + 1)'(ratio_issue_carry);
-      ratio_high_op_r <= ratio_issue_high;
+      {ratio_carry_r, ratio_low_r} <= state_r == SEQ_RATE_DIV ? rate_low_sum : product_low_sum;
+      ratio_high_sum_r <= ratio_issue_sum;
+      ratio_high_up_r <= ratio_issue_sum + 1'b1;
     end
   end
 
@@ -305,6 +331,7 @@ module rbl_psm_estimator
       was_off_r <= 1'b0;
       ref_valid_r <= 1'b0;
       ticks_since_r <= '0;
+      ticks_full_r <= 1'b0;
       time_high_r <= 1'b0;
       wrap_shift_r <= '0;
     end else begin
@@ -328,8 +355,10 @@ module rbl_psm_estimator
 
       if (take) begin
         ticks_since_r <= TICKS_W'(tick_commit);
-      end else if (tick_commit && ticks_since_r != TICKS_MAX) begin
+        ticks_full_r  <= 1'b0;
+      end else if (tick_commit && !ticks_full_r) begin
         ticks_since_r <= ticks_since_r + 1'b1;
+        ticks_full_r  <= ticks_since_r == TICKS_MAX - 1'b1;
       end
 
       time_high_r <= i_local_time[TIME_W-1];
@@ -341,9 +370,10 @@ module rbl_psm_estimator
     end
   end
 
-  // Error classification
-  assign over_thresh = magnitude_r[ERR_W-1:16] != '0 || magnitude_r[15:0] > i_cfg.outlier_thresh;
-  assign in_bound = magnitude_r[ERR_W-1:16] == '0 && magnitude_r[15:0] <= i_cfg.lock_bound;
+  // Error classification. A negative error folds to its magnitude less one,
+  // which spares the negation: |e| > T is ~e >= T, and |e| <= B is ~e < B.
+  assign err_folded = err_r[ERR_W-1] ? ~err_r : err_r;
+  assign err_high = err_folded[ERR_W-1:16] != '0;
   assign outlier_run_next = outlier_run_r + 1'b1;
   assign lock_run_next = lock_run_r == RUN_MAX ? RUN_MAX : lock_run_r + 1'b1;
 
@@ -360,7 +390,7 @@ module rbl_psm_estimator
       || (rate_int == i_cfg.outlier_thresh && rate_frac == '0);
 
   // Serial unit and ratio adder requests
-  assign accept = state_r == SEQ_CLASSIFY && !reload_mode_r && !over_thresh;
+  assign accept = state_r == SEQ_CLASSIFY && !reload_mode_r && !over_thresh_r;
   assign mul_start = !abort && (accept || (state_r == SEQ_MUL_KP && mul_done));
   assign mul_gain = state_r == SEQ_MUL_KP ? i_cfg.ki : i_cfg.kp;
 
@@ -372,15 +402,15 @@ module rbl_psm_estimator
   assign ratio_issue = !abort && ((state_r == SEQ_MUL_KI && mul_done)
       || (state_r == SEQ_RATE_DIV && div_done && rate_ok));
 
+  assign product_low_sum = {1'b0, ratio_r[FRAC_WIDTH-1:0]} + {1'b0, product_frac};
+  assign rate_low_sum = {1'b0, ratio_r[FRAC_WIDTH-1:0]}
+      + {1'b0, fold_neg_r ? ~rate_frac : rate_frac} + (FRAC_WIDTH + 1)'(fold_neg_r);
+
   always_comb begin
     if (state_r == SEQ_RATE_DIV) begin
-      ratio_issue_low   = fold_neg_r ? ~rate_frac : rate_frac;
-      ratio_issue_high  = fold_neg_r ? ~RATIO_HIGH_W'(rate_int) : RATIO_HIGH_W'(rate_int);
-      ratio_issue_carry = fold_neg_r;
+      ratio_issue_high = fold_neg_r ? ~RATIO_HIGH_W'(rate_int) : RATIO_HIGH_W'(rate_int);
     end else begin
-      ratio_issue_low   = product_frac;
-      ratio_issue_high  = product_int;
-      ratio_issue_carry = 1'b0;
+      ratio_issue_high = product_int;
     end
   end
 
@@ -418,7 +448,10 @@ module rbl_psm_estimator
 
           // Round half up from the exact error
           SEQ_ROUND: begin
-            err_r   <= exact_int_r + TIME_W'(exact_frac_r[FRAC_WIDTH-1]);
+            err_r <= {
+              stamp_high_r + pred_high_inv_r + HALF_TIME_W'(rounded_low_r[HALF_TIME_W]),
+              rounded_low_r[HALF_TIME_W-1:0]
+            };
             state_r <= SEQ_MAGNITUDE;
           end
 
@@ -431,7 +464,7 @@ module rbl_psm_estimator
               outlier_run_r <= '0;
               lock_run_r <= '0;
               state_r <= SEQ_RELOAD;
-            end else if (over_thresh) begin
+            end else if (over_thresh_r) begin
               ev_outlier_r <= 1'b1;
               lock_run_r   <= '0;
               if (outlier_run_next >= i_cfg.outlier_run) begin
@@ -445,7 +478,7 @@ module rbl_psm_estimator
               end
             end else begin
               outlier_run_r <= '0;
-              if (in_bound) begin
+              if (in_bound_r) begin
                 lock_run_r <= lock_run_next;
                 if (lock_run_next >= i_cfg.lock_run) begin
                   lock_r <= 1'b1;
@@ -462,6 +495,7 @@ module rbl_psm_estimator
             if (mul_done) begin
               seq_op_valid_r <= 1'b1;
               seq_op_low_r <= product_frac;
+              seq_op_carry_r <= 1'b0;
               seq_op_high_r <= {{(TIME_W - PROD_INT_W) {product_int[PROD_INT_W-1]}}, product_int};
               state_r <= SEQ_MUL_KI;
             end
@@ -476,7 +510,8 @@ module rbl_psm_estimator
           // Reload from the latest stamp by adding the exact error
           SEQ_RELOAD: begin
             seq_op_valid_r <= 1'b1;
-            seq_op_low_r <= exact_frac_r;
+            seq_op_low_r <= exact_frac_inv_r;
+            seq_op_carry_r <= exact_carry_r;
             seq_op_high_r <= exact_int_r;
             state_r <= correct_mode_r ? SEQ_GRID_SUM : SEQ_DRAIN;
           end
@@ -524,7 +559,7 @@ module rbl_psm_estimator
       if (take) begin
         reload_mode_r <= need_reload_r;
         correct_mode_r <= need_reload_r && was_off_r && ref_valid_r && ticks_since_r != '0
-            && ticks_since_r != TICKS_MAX;
+            && !ticks_full_r;
       end
       if (state_r == SEQ_GRID_DIV && div_done) begin
         fold_neg_r <= fold_big;
@@ -532,17 +567,36 @@ module rbl_psm_estimator
     end
   end
 
-  // Snapshots at the strobe, exact error of the latest tick
+  // Exact error of the latest tick, as the stamp minus the prediction. The
+  // fraction is kept as the complement of the prediction's, with a carry that
+  // the prediction adder adds back on a reload. The integer part is added in
+  // halves, the low one at the strobe and the high one in the next cycle, and
+  // the rounded error is the same sum with the round-up flag as its carry.
   always_ff @(posedge i_clk) begin
     if (take) begin
-      exact_int_r  <= stamp_r + ~pred_int_r + TIME_W'(pred_frac_r == '0);
-      exact_frac_r <= -pred_frac_r;
+      exact_low_r <= {1'b0, stamp_r[HALF_TIME_W-1:0]} + {1'b0, ~pred_int_r[HALF_TIME_W-1:0]}
+          + (HALF_TIME_W + 1)'(pred_zero_r);
+      rounded_low_r <= {1'b0, stamp_r[HALF_TIME_W-1:0]} + {1'b0, ~pred_int_r[HALF_TIME_W-1:0]}
+          + (HALF_TIME_W + 1)'(pred_round_r);
+      stamp_high_r <= stamp_r[TIME_W-1:HALF_TIME_W];
+      pred_high_inv_r <= ~pred_int_r[TIME_W-1:HALF_TIME_W];
+      exact_frac_inv_r <= pred_zero_r ? '0 : ~pred_frac_r;
+      exact_carry_r <= !pred_zero_r;
       corr_ticks_r <= ticks_since_r;
       corr_shift_r <= wrap_shift_next;
-      take_time_r  <= i_local_time;
+      take_time_r <= i_local_time;
+    end
+    if (state_r == SEQ_ROUND) begin
+      exact_int_r <= {
+        stamp_high_r + pred_high_inv_r + HALF_TIME_W'(exact_low_r[HALF_TIME_W]),
+        exact_low_r[HALF_TIME_W-1:0]
+      };
     end
     if (state_r == SEQ_MAGNITUDE) begin
-      magnitude_r <= err_r[ERR_W-1] ? -err_r : err_r;
+      over_thresh_r <= err_high || (err_r[ERR_W-1] ? err_folded[15:0] >= i_cfg.outlier_thresh
+          : err_folded[15:0] > i_cfg.outlier_thresh);
+      in_bound_r <= !err_high && (err_r[ERR_W-1] ? err_folded[15:0] < i_cfg.lock_bound
+          : err_folded[15:0] <= i_cfg.lock_bound);
     end
   end
 
@@ -551,11 +605,12 @@ module rbl_psm_estimator
   // wrap shift and the error. Only a wake correction reads it.
   assign take_delta = {1'b0, take_time_r} - {1'b0, i_local_time};
 
-  always_comb begin
+  // The addend is registered one state ahead of its add
+  always_ff @(posedge i_clk) begin
     case (state_r)
-      SEQ_ROUND: grid_addend = GRID_OFFSET;
-      SEQ_MAGNITUDE: grid_addend = GRID_W'(corr_shift_r);
-      default: grid_addend = {{(GRID_W - ERR_W) {err_r[ERR_W-1]}}, err_r};
+      SEQ_IDLE:  grid_addend_r <= GRID_OFFSET;
+      SEQ_ROUND: grid_addend_r <= GRID_W'(corr_shift_r);
+      default:   grid_addend_r <= {{(GRID_W - ERR_W) {err_r[ERR_W-1]}}, err_r};
     endcase
   end
 
@@ -563,7 +618,7 @@ module rbl_psm_estimator
     if (take) begin
       grid_r <= {take_delta[TIME_W], take_delta};
     end else if (state_r == SEQ_ROUND || state_r == SEQ_MAGNITUDE || state_r == SEQ_GRID_SUM) begin
-      grid_r <= grid_r + grid_addend;
+      grid_r <= grid_r + grid_addend_r;
     end
   end
 
@@ -660,6 +715,12 @@ module rbl_psm_estimator
   // Every tick reaches the prediction within three cycles
   a_tick_applied :
   assert property (i_tick_valid |-> ##[1:3] tick_commit);
+
+  // The fraction flags follow the prediction
+  localparam logic [FRAC_WIDTH-1:0] FRAC_HALF = {1'b1, {(FRAC_WIDTH - 1) {1'b0}}};
+
+  a_pred_flags :
+  assert property (pred_zero_r == (pred_frac_r == '0) && pred_round_r == (pred_frac_r <= FRAC_HALF));
 
   // Ticks come a sleep period apart, so at most one ever waits
   a_tick_single :
