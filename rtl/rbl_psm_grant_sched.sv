@@ -58,7 +58,7 @@ module rbl_psm_grant_sched
 
   // Offsets of the local time at reset, matching the register reset values
   localparam logic [OFFSET_W-1:0] RST_TURN_ON_OFFSET = OFFSET_W'(RST_GUARD) + OFFSET_W'(RST_WARMUP);
-  localparam logic [OFFSET_W-1:0] RST_GAP_OFFSET = OFFSET_W'(RST_GAP) + OFFSET_W'(2);
+  localparam logic [OFFSET_W-1:0] RST_GAP_OFFSET = OFFSET_W'(RST_GAP);
 
   typedef struct packed {
     logic [TIME_W-1:0] start;
@@ -93,27 +93,26 @@ module rbl_psm_grant_sched
 
   // Configuration offsets
   logic [OFFSET_W-1:0] turn_on_offset_r;
-  logic [OFFSET_W-1:0] window_offset_r;
   logic [OFFSET_W-1:0] gap_offset_r;
   logic [OFFSET_W-1:0] gap_window_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_on_offset_r <= RST_TURN_ON_OFFSET;
-      window_offset_r <= RST_TURN_ON_OFFSET + OFFSET_W'(2);
       gap_offset_r <= RST_GAP_OFFSET;
       gap_window_offset_r <= RST_GAP_OFFSET + RST_TURN_ON_OFFSET;
     end else begin
       turn_on_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup);
-      window_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup) + OFFSET_W'(2);
-      gap_offset_r <= OFFSET_W'(i_cfg.gap) + OFFSET_W'(2);
+      gap_offset_r <= OFFSET_W'(i_cfg.gap);
       gap_window_offset_r <= gap_offset_r + turn_on_offset_r;
     end
   end
 
   // Each register below holds the local time of the current cycle plus a
-  // fixed offset. That holds only because the local time is 0 in the first
-  // cycle after reset and counts up by one, which the assertions check.
+  // fixed offset. That holds only because the local time starts at a known
+  // value after reset and counts up by one, which the assertions check. The
+  // window and gap limits take the local time plus 2 from time_after_next_r,
+  // so their offsets carry no constant.
   logic [TIME_W-1:0] time_next_r;
   logic [TIME_W-1:0] time_after_next_r;
   logic [TIME_W-1:0] lead_limit_r;
@@ -134,9 +133,9 @@ module rbl_psm_grant_sched
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
       lead_limit_r <= i_local_time + TIME_W'(i_cfg.warmup);
-      window_limit_r <= i_local_time + TIME_W'(window_offset_r);
-      gap_limit_r <= i_local_time + TIME_W'(gap_offset_r);
-      gap_window_limit_r <= i_local_time + TIME_W'(gap_window_offset_r);
+      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_r);
+      gap_limit_r <= time_after_next_r + TIME_W'(gap_offset_r);
+      gap_window_limit_r <= time_after_next_r + TIME_W'(gap_window_offset_r);
     end
   end
 
