@@ -200,6 +200,7 @@ module rbl_psm_estimator
   logic [FRAC_WIDTH:0] rate_low_sum;
   logic [RATIO_HIGH_W-1:0] ratio_issue_high;
   logic [RATIO_HIGH_W-1:0] ratio_issue_sum;
+  logic [RATIO_HIGH_W-1:0] ratio_issue_up;
   logic [RATIO_HIGH_W-1:0] ratio_high_sum;
 
   // Freeze and load both end an update in progress
@@ -302,12 +303,14 @@ module rbl_psm_estimator
   end
 
   assign ratio_issue_sum = {2'b00, ratio_r[RATIO_W-1:FRAC_WIDTH]} + ratio_issue_high;
+  assign ratio_issue_up = {2'b00, ratio_r[RATIO_W-1:FRAC_WIDTH]} + ratio_issue_high
+      + RATIO_HIGH_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (ratio_issue) begin
       {ratio_carry_r, ratio_low_r} <= state_r == SEQ_RATE_DIV ? rate_low_sum : product_low_sum;
       ratio_high_sum_r <= ratio_issue_sum;
-      ratio_high_up_r <= ratio_issue_sum + 1'b1;
+      ratio_high_up_r <= ratio_issue_up;
     end
   end
 
