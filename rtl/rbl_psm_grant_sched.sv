@@ -328,6 +328,7 @@ module rbl_psm_grant_sched
       .WIDTH(RECORD_W)
   ) u_queue_ram (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (queue_write),
       .i_wr_addr(queue_wr_ptr_r),
       .i_wr_data(check_record),
@@ -558,6 +559,7 @@ module rbl_psm_grant_sched
       .WIDTH(MISS_W)
   ) u_miss_ram (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_wr_en  (miss_push),
       .i_wr_addr(miss_wr_ptr_r),
       .i_wr_data(check_miss_entry),

@@ -5,6 +5,7 @@ module rbl_psm_ram_1r1w #(
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
     input  logic [ WIDTH-1:0] i_wr_data,
@@ -30,16 +31,30 @@ module rbl_psm_ram_1r1w #(
     assign o_rd_data = (32'(i_rd_addr) < DEPTH) ? mem_r[i_rd_addr] : '0;
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+
   initial begin
     assert (DEPTH * WIDTH <= 4096)
     else $error("array over 4,096 bits needs a memory macro");
   end
 
+  // The write port is driven from state that is arbitrary until the first
+  // reset edge, so the address check starts there and stays on for good.
+  logic check_reset_seen;
+
+  initial begin
+    check_reset_seen = 1'b0;
+    @(posedge i_clk iff !i_rst_n);
+    check_reset_seen = 1'b1;
+  end
+
   always_comb begin
-    if (i_wr_en) begin
+    if (check_reset_seen && i_wr_en) begin
       assert (32'(i_wr_addr) < DEPTH)
       else $error("write address out of range");
     end
   end
+`endif
 
 endmodule
