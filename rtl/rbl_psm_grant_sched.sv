@@ -111,18 +111,14 @@ module rbl_psm_grant_sched
   // Each register below holds the local time of the current cycle plus a
   // fixed offset. That holds only because the local time starts at a known
   // value after reset and counts up by one, which the assertions check. The
-  // registers named ahead hold the next cycle's value of a limit, for the head
-  // flags. They add the configuration fields themselves, so that each offset
-  // has the same age as in the limit it leads.
+  // window and gap limits take the local time plus 2 from time_after_next_r,
+  // so their offsets carry no constant.
   logic [TIME_W-1:0] time_next_r;
   logic [TIME_W-1:0] time_after_next_r;
   logic [TIME_W-1:0] lead_limit_r;
   logic [TIME_W-1:0] window_limit_r;
   logic [TIME_W-1:0] gap_limit_r;
   logic [TIME_W-1:0] gap_window_limit_r;
-  logic [TIME_W-1:0] gap_limit_ahead_r;
-  logic [TIME_W-1:0] window_ahead_r;
-  logic [TIME_W-1:0] near_ahead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,20 +129,13 @@ module rbl_psm_grant_sched
       gap_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_ONE;
       gap_window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET)
           + TIME_ONE;
-      gap_limit_ahead_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_TWO;
-      window_ahead_r <= LOCAL_TIME_START + TIME_W'(RST_TURN_ON_OFFSET) + TIME_TWO;
-      near_ahead_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET) + TIME_TWO;
     end else begin
-      time_next_r <= time_after_next_r;
+      time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
       lead_limit_r <= i_local_time + TIME_W'(i_cfg.warmup);
-      window_limit_r <= window_ahead_r;
-      gap_limit_r <= gap_limit_ahead_r;
+      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_r);
+      gap_limit_r <= time_after_next_r + TIME_W'(gap_offset_r);
       gap_window_limit_r <= time_after_next_r + TIME_W'(gap_window_offset_r);
-      gap_limit_ahead_r <= time_after_next_r + TIME_W'(i_cfg.gap) + TIME_ONE;
-      window_ahead_r <= time_after_next_r + TIME_W'(i_cfg.guard) + TIME_W'(i_cfg.warmup) + TIME_ONE;
-      near_ahead_r <= time_after_next_r + TIME_W'(i_cfg.guard) + TIME_W'(i_cfg.warmup)
-          + TIME_W'(i_cfg.gap) + TIME_ONE;
     end
   end
 
@@ -305,14 +294,14 @@ module rbl_psm_grant_sched
   logic head_valid_r;
   logic head_due_r;
   record_t head_r;
-  logic head_window_r;
-  logic head_near_r;
-  logic head_window_nxt;
-  logic head_near_nxt;
+  logic head_window;
+  logic head_near;
   logic head_due_next;
   logic head_end_after;
 
-  assign head_due_next  = !time_before(time_after_next_r, head_r.start);
+  assign head_window = !time_before(time_next_r, head_r.turn_on);
+  assign head_near = !time_before(gap_limit_r, head_r.turn_on);
+  assign head_due_next = !time_before(time_after_next_r, head_r.start);
   assign head_end_after = time_before(time_next_r, head_r.burst_end);
 
   // Record FIFO behind the head
@@ -430,33 +419,6 @@ module rbl_psm_grant_sched
     end
   end
 
-  // Turn-on flags of the head, compared a cycle ahead against the time the
-  // head will see, so that demand does not wait for a compare on head_r. A
-  // record from the check stage compares its start against limits that hold
-  // its turn-on offset.
-  always_comb begin
-    if (!head_free) begin
-      head_window_nxt = !time_before(time_after_next_r, head_r.turn_on);
-      head_near_nxt   = !time_before(gap_limit_ahead_r, head_r.turn_on);
-    end else if (!queue_empty) begin
-      head_window_nxt = !time_before(time_after_next_r, queue_rd_data.turn_on);
-      head_near_nxt   = !time_before(gap_limit_ahead_r, queue_rd_data.turn_on);
-    end else begin
-      head_window_nxt = !time_before(window_ahead_r, check_start_r);
-      head_near_nxt   = !time_before(near_ahead_r, check_start_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_window_r <= 1'b0;
-      head_near_r   <= 1'b0;
-    end else begin
-      head_window_r <= head_window_nxt;
-      head_near_r   <= head_near_nxt;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_wr_ptr_r <= '0;
@@ -544,8 +506,8 @@ module rbl_psm_grant_sched
       next_window = check_window;
       next_near   = check_near;
     end else begin
-      next_window = head_stays && head_window_r;
-      next_near   = head_stays && head_near_r;
+      next_window = head_stays && head_window;
+      next_near   = head_stays && head_near;
     end
   end
 
@@ -677,14 +639,6 @@ module rbl_psm_grant_sched
   a_time_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO);
-
-  a_head_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r |->
-      head_window_r == !time_before(
-      time_next_r, head_r.turn_on
-  ) && head_near_r == !time_before(
-      gap_limit_r, head_r.turn_on
-  ));
 
   // Queue pointers and occupancy
   a_queue_count :
