@@ -63,6 +63,7 @@ module rbl_psm_engine
   localparam int EV_TIMEBASE = 4;
 
   // Registers
+  logic first_cycle_r;
   psm_state_e state_r;
   psm_state_e state_nxt;
   logic [FRAMES_W-1:0] state_timer_r;
@@ -90,10 +91,14 @@ module rbl_psm_engine
     return (count == '0) || ((count == ONE_FRAME) && tick);
   endfunction
 
+  // The hold time register is in reset with us, so the state timer takes the
+  // hold time in the first cycle after reset rather than at the reset edge.
+  logic [FRAMES_W-1:0] state_timer;
   logic state_timer_done;
   logic lowpower_timer_done;
 
-  assign state_timer_done = timer_done(state_timer_r, i_frame_tick);
+  assign state_timer = first_cycle_r ? i_cfg.t_hold : state_timer_r;
+  assign state_timer_done = timer_done(state_timer, i_frame_tick);
   assign lowpower_timer_done = timer_done(lowpower_timer_r, i_frame_tick);
 
   // Mode of the current state
@@ -346,7 +351,7 @@ module rbl_psm_engine
 
   // Timer loads
   always_comb begin
-    state_timer_nxt = state_timer_r;
+    state_timer_nxt = state_timer;
     if (restart_hold || (state_nxt != state_r)) begin
       case (state_nxt)
         ST_ACTIVE_HELD: state_timer_nxt = i_cfg.t_hold;
@@ -355,8 +360,8 @@ module rbl_psm_engine
         ST_ACTIVE_FREE, ST_DOZE, ST_ASLEEP, ST_WATCH_OFF: state_timer_nxt = '0;
         default: state_timer_nxt = '0;
       endcase
-    end else if (i_frame_tick && (state_timer_r != '0)) begin
-      state_timer_nxt = state_timer_r - ONE_FRAME;
+    end else if (i_frame_tick && (state_timer != '0)) begin
+      state_timer_nxt = state_timer - ONE_FRAME;
     end
   end
 
@@ -374,8 +379,9 @@ module rbl_psm_engine
   // State registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      first_cycle_r <= 1'b1;
       state_r <= ST_ACTIVE_HELD;
-      state_timer_r <= i_cfg.t_hold;
+      state_timer_r <= '0;
       lowpower_timer_r <= '0;
       send_valid_r <= 1'b0;
       send_type_r <= REQ_AWAKE;
@@ -386,6 +392,7 @@ module rbl_psm_engine
       ev_wake_r <= '0;
       ev_entry_r <= '0;
     end else begin
+      first_cycle_r <= 1'b0;
       state_r <= state_nxt;
       state_timer_r <= state_timer_nxt;
       lowpower_timer_r <= lowpower_timer_nxt;
