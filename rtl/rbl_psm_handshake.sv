@@ -5,8 +5,8 @@
 // link input is high and clears its toggle while it is low, so both toggles
 // restart from zero after a reset of either side.
 module rbl_psm_handshake #(
-    parameter int WIDTH  = 8,
-    parameter int STAGES = 2
+    parameter int WIDTH = 8,
+    parameter int LINK_STAGES = 2
 ) (
     // Source side
     input logic i_src_clk,
@@ -24,6 +24,12 @@ module rbl_psm_handshake #(
     output logic [WIDTH-1:0] o_dst_data  // value, stable while valid
 );
 
+  // A reset of one side clears its toggle in the same edge as its out-of-reset
+  // flag. The toggles cross with one stage more than the flags, so the other
+  // side's link input falls no later than the cleared toggle arrives, and the
+  // clear is never taken as a transfer or an acknowledgment.
+  localparam int TOGGLE_STAGES = LINK_STAGES + 1;
+
   logic req_r;
   logic ack_sync;
   logic [WIDTH-1:0] data_r;
@@ -34,7 +40,7 @@ module rbl_psm_handshake #(
 
   // Source
   rbl_psm_sync_bit #(
-      .STAGES(STAGES)
+      .STAGES(TOGGLE_STAGES)
   ) u_ack_sync (
       .i_clk  (i_src_clk),
       .i_rst_n(i_src_rst_n),
@@ -63,7 +69,7 @@ module rbl_psm_handshake #(
 
   // Destination
   rbl_psm_sync_bit #(
-      .STAGES(STAGES)
+      .STAGES(TOGGLE_STAGES)
   ) u_req_sync (
       .i_clk  (i_dst_clk),
       .i_rst_n(i_dst_rst_n),

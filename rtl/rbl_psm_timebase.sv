@@ -43,6 +43,7 @@ module rbl_psm_timebase
   localparam int RATIO_W = RATIO_INT_W + FRAC_WIDTH;
   localparam int ARM_W = 1 + WAKE_W + TICK_W + 1 + SFC_W + PHASE_FW + RATIO_W;
   localparam int SNAP_W = TICK_W + SFC_W + PHASE_FW;
+  localparam int FLAG_STAGES = 2;
 
   // Flags
   logic main_up;
@@ -125,7 +126,9 @@ module rbl_psm_timebase
   assign core_link = core_up && main_up_sleep;
 
   // Into the sleep domain
-  rbl_psm_sync_bit u_main_up_sync (
+  rbl_psm_sync_bit #(
+      .STAGES(FLAG_STAGES)
+  ) u_main_up_sync (
       .i_clk  (i_sleep_clk),
       .i_rst_n(i_sleep_rst_n),
       .i_d    (main_up),
@@ -141,7 +144,9 @@ module rbl_psm_timebase
 
   // Into the main domain. The seen flag reads high until its first real
   // sample, so a stale low from before a main reset cannot raise the main flag.
-  rbl_psm_sync_bit u_core_up_sync (
+  rbl_psm_sync_bit #(
+      .STAGES(FLAG_STAGES)
+  ) u_core_up_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_d    (core_up),
@@ -149,6 +154,7 @@ module rbl_psm_timebase
   );
 
   rbl_psm_sync_bit #(
+      .STAGES   (FLAG_STAGES),
       .RESET_VAL(1'b1)
   ) u_core_seen_sync (
       .i_clk  (i_clk),
@@ -176,7 +182,8 @@ module rbl_psm_timebase
 
   // Arm, main to core
   rbl_psm_handshake #(
-      .WIDTH(ARM_W)
+      .WIDTH      (ARM_W),
+      .LINK_STAGES(FLAG_STAGES)
   ) u_arm_xfer (
       .i_src_clk(i_clk),
       .i_src_rst_n(i_rst_n),
@@ -198,7 +205,8 @@ module rbl_psm_timebase
 
   // Snapshot, core to main
   rbl_psm_handshake #(
-      .WIDTH(SNAP_W)
+      .WIDTH      (SNAP_W),
+      .LINK_STAGES(FLAG_STAGES)
   ) u_snap_xfer (
       .i_src_clk  (i_sleep_clk),
       .i_src_rst_n(i_sleep_rst_n),
@@ -217,8 +225,8 @@ module rbl_psm_timebase
 
   // Main-clock side
   rbl_psm_timebase_main #(
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .FRAC_WIDTH (FRAC_WIDTH),
+      .NUM_DOMAINS     (NUM_DOMAINS),
+      .FRAC_WIDTH      (FRAC_WIDTH),
       .DOMAIN_KIND     (DOMAIN_KIND),
       .WAKE_W          (WAKE_W),
       .LOCAL_TIME_START(LOCAL_TIME_START)
