@@ -191,8 +191,9 @@ A few rules fix the engine's behaviour cycle by cycle.
 
 * A timer expires in the cycle of its N-th frame strobe after the cycle it was
   started in. A strobe in the starting cycle does not count.
-* The hold timer is loaded from ``T_HOLD`` during reset, so it runs from the
-  first cycle after reset.
+* After reset the hold timer reads ``T_HOLD`` in the first cycle and runs from
+  that cycle. No frame strobe can fall in that cycle, because the frame timer
+  leaves reset with the engine.
 * The request to negotiation is a one-cycle pulse in the first cycle of the new
   aware or active-held state. No request is sent on the moves from doze to
   doze-aware, listen to sleep-aware, or watch-on to watch-aware.
@@ -227,9 +228,18 @@ traffic, urgent class                  4       input flop, compare flop, engine,
 sleep-allow off, mode withdrawn,       4       input flop, allow-mask flop, engine,
 operational state lost                         request
 forced-wake flag                       3       input flop, engine, request
+oscillator stopped                     3       fault flop, engine, request
 timed wake, timebase fault, software   2       from the synchronizer or register
                                                output: engine, request
 =====================================  ======  ========================================
+
+The stopped oscillator has no port of its own. Its cause starts in the cycle in
+which the watchdog counter reaches ``WDOG.THRESH`` (see Oscillator watchdog),
+and the bound counts from that cycle. A wake that changes no domain's wanted
+level has no request change to measure. This happens in an aware state, where
+the target is already full, and in listen or watch-on with every domain already
+at its full-power level or the transmitter waiting for receiver sync. The
+engine is then in active-held 2 cycles after the cause starts.
 
 The forced-wake flag is taken from ``i_grant_valid`` and ``i_grant_forced``
 whether ``o_grant_ready`` is high or not, once per record, so a full grant queue
@@ -473,7 +483,7 @@ at 2^51. From each arm until the framer regains sync it publishes a snapshot
 (tick count, SFC, phase) about every four ticks. The main side loads the frame
 timer from each, aligned through the tick stamps, so the frame timer drives
 ``o_pred_frame_start`` and ``o_pred_sfc`` with ``o_pred_valid`` high. A listen
-window must cover the receive-path lock times, sync acquisition and about four
+window must cover the receive-path lock times, sync acquisition and about five
 ticks for the next arm.
 
 At the first frame sync after a receiver-off interval the frame timer records
@@ -508,7 +518,7 @@ The rules below fix the timebase to the cycle.
 * Firing. The core fires at the first tick where the ticks since the reference
   tick times the ratio reach the early-wake point, never on the tick the arm
   lands. Ticks already past the reference are caught up at two per tick.
-* Arm timing. The armed flag rises 2 to 3 ticks after the request. A request
+* Arm timing. The armed flag rises 3 to 4 ticks after the request. A request
   while the sleep domain is down ends the transfer at once with the flag low. A
   new request supersedes one in progress.
 * Snapshots. The first snapshot follows the catch-up, then one every 4 ticks.
@@ -528,28 +538,37 @@ The rules below fix the timebase to the cycle.
   reaches the estimator, the watchdog is held, no fault is raised, and an arm
   request ends at once with the armed flag low. An oscillator that never
   starts, or a sleep reset before the flag is up, therefore gives no fault,
-  and the estimator never locks, so cyclic and watchful sleep stay closed. The
-  sleep reset must span at least one sleep edge after the oscillator starts.
-  The link is up 4 to 5 sleep edges after the sleep reset ends, and about 7
-  ticks after a short main reset with the core running. ``o_tick_stamp``
-  reads 0 until the first tick.
-* The oscillator is declared stopped when the cycles since the last tick reach
-  ``WDOG.THRESH``. A good tick arrives within the threshold. The fault event
-  counts every rise of the timebase fault, whether from the watchdog or from a
-  sleep-domain reset. A core not seen out of reset since the main reset is no
-  fault.
+  and the estimator never locks, so cyclic and watchful sleep stay closed.
+  When the link comes up after each reset order is given under Resets.
+  ``o_tick_stamp`` reads 0 until the first tick.
+* The fault event counts every rise of the timebase fault, whether from the
+  watchdog or from a sleep-domain reset. A core not seen out of reset since the
+  main reset is no fault.
 * The minimum listen window is the framer's sync acquisition plus one frame
-  plus about 4 ticks (122 µs) for the next arm. The lock times are already
+  plus about 5 ticks (153 µs) for the next arm. The lock times are already
   covered before the interval's end.
 
 Oscillator watchdog
 ~~~~~~~~~~~~~~~~~~~
 
-The watchdog counts main cycles since the last tick. Past ``WDOG.THRESH`` cycles
-it declares the oscillator stopped. That raises the timebase fault: a local wake
-cause in the cyclic and watchful states, which forbids their entry, freezes the
-estimator, invalidates the prediction, counts and interrupts. The fault clears
-after ``WDOG.RUN`` good ticks in a row.
+The watchdog counts main cycles since the last tick. The counter restarts from 0
+in the cycle after each tick's stamp cycle, so with no further tick it reaches
+``WDOG.THRESH`` in the cycle whose local time is the last stamp plus
+``WDOG.THRESH`` plus 1. Counted from the sleep clock, that cycle starts at the
+(``WDOG.THRESH`` + 4)-th rising main clock edge after the last tick edge,
+because the tick passes two synchronizer flops and the Gray-to-binary flop
+before it is stamped. In that cycle the watchdog declares the oscillator
+stopped, and the stopped-oscillator wake cause starts there. A tick stamped at
+most ``WDOG.THRESH`` cycles after the one before is good.
+
+The timebase fault rises in the next cycle. It is a local wake cause in the
+cyclic and watchful states, forbids their entry, freezes the estimator,
+invalidates the prediction, counts and interrupts. The first change of
+``o_pwr_req`` follows 3 cycles after the cause starts, within the 6-cycle wake
+bound. For example, with the default threshold of 60,000 and a last tick
+stamped at local time 1,000, the cause starts at 61,001, the fault is high
+from 61,002, the engine is in active-held at 61,003 and the first request
+changes at 61,004. The fault clears after ``WDOG.RUN`` good ticks in a row.
 
 Grant scheduler
 ---------------
@@ -651,23 +670,72 @@ Resets
 
 Each clock domain has its own synchronous active-low reset. APB shares the main
 reset. Every ready output is low in reset, so no port accepts a transfer while
-the logic behind it is in reset. Each domain exports a registered out-of-reset
-flag that the other synchronizes, and every crossing endpoint stays idle while
-its peer is in reset.
+the logic behind it is in reset.
+
+The timebase core and the main side each export a registered out-of-reset flag,
+which the other side synchronizes in two stages. An endpoint of the arm or
+snapshot crossing works only while its link is up, that is, its own flag is
+high and the peer's flag is seen high. While the link is down the endpoint
+clears its toggle. The request and acknowledgment toggles cross in three
+stages, one more than the flags. A reset clears a toggle in the same edge as
+the flag, so the peer always sees the flag fall no later than the cleared
+toggle, and a toggle cleared by a reset is never taken as a transfer or as an
+acknowledgment. A source can still take a transfer in the two edges before it
+sees its peer's flag fall. Such a transfer is dropped on both sides, and an arm
+dropped this way leaves the armed flag low.
+
+Power-up
+~~~~~~~~
+
+At power-up both resets are asserted, and each must span at least one edge of
+its own clock, for the sleep reset one edge after the oscillator has started.
+The resets may be released in any order.
+
+============  ===================================================================
+Released      Behaviour
+============  ===================================================================
+main first    The main side runs at once. The engine starts in active-held, the
+              sequencer raises the domains in order, and APB, negotiation, doze
+              and grants work. The timebase keeps the main flag low while the
+              core's flag is low, so nothing from the core is used (see Link
+              under Timebase details) and cyclic and watchful sleep stay
+              closed. After the sleep reset is released the main flag rises on
+              the fourth sleep edge, and the core's link comes up two sleep
+              edges later.
+sleep first   The core counts ticks and advances its prediction from the reset
+              ratio, unanchored. It stays disarmed and offers no snapshot while
+              the main flag is low. The main domain holds every power request
+              low. After the main reset is released the main flag rises 4 to 5
+              sleep edges later, and the core's link two sleep edges after it.
+together      As main first. The main flag rises on the fourth sleep edge after
+              the release.
+============  ===================================================================
+
+In every order the estimator starts from 18,984.375 unless software loads a
+stored ratio, and cyclic and watchful sleep open once it has locked.
+
+Reset of one domain
+~~~~~~~~~~~~~~~~~~~
 
 ============  ===================================================================
 Reset         Effect
 ============  ===================================================================
 main alone    Every power request goes low. On exit the sequencer takes down the
               domains whose acknowledgment is still high, then raises all in
-              order, and the engine starts in active-held. The main side keeps
-              its out-of-reset flag low, and every crossing idle, until the core
-              has confirmed that it saw the flag low and disarmed. The estimator
-              restarts from 18,984.375 unless software loads a stored ratio.
-sleep alone   Tick count, accumulator and target are lost. The main side sees
-              the flag drop and treats it as a timebase fault, marks the
-              prediction invalid, clears the armed flag and the estimator lock,
-              and re-anchors when the core returns.
+              order, and the engine starts in active-held. The core sees the
+              main flag fall within two sleep edges and disarms, and a snapshot
+              it takes in those edges is dropped. The main side keeps its flag
+              low, and every crossing idle, until the core has confirmed that it
+              saw the flag low. The flag is up again about 7 ticks after a short
+              main reset. The estimator restarts from 18,984.375 unless software
+              loads a stored ratio.
+sleep alone   Tick count, accumulator and target are lost. The main flag stays
+              up. The main side sees the core's flag drop and treats it as a
+              timebase fault: it marks the prediction invalid, drops an arm in
+              flight, clears the armed flag and the estimator lock, and wakes
+              the engine from a cyclic or watchful state. When the core returns
+              and the framer is in sync, the main side sends an anchor alone,
+              and the fault clears when that transfer completes.
 ============  ===================================================================
 
 No transfer completes twice or half across a reset of either side.
