@@ -191,9 +191,9 @@ A few rules fix the engine's behaviour cycle by cycle.
 
 * A timer expires in the cycle of its N-th frame strobe after the cycle it was
   started in. A strobe in the starting cycle does not count.
-* After reset the hold timer reads ``T_HOLD`` in the first cycle and runs from
-  that cycle. No frame strobe can fall in that cycle, because the frame timer
-  leaves reset with the engine.
+* After reset the hold timer is started with ``T_HOLD`` in the first cycle. No
+  frame strobe can fall in that cycle, because the frame timer leaves reset
+  with the engine, so the first strobe after reset counts.
 * The request to negotiation is a one-cycle pulse in the first cycle of the new
   aware or active-held state. No request is sent on the moves from doze to
   doze-aware, listen to sleep-aware, or watch-on to watch-aware.

@@ -91,8 +91,9 @@ module rbl_psm_engine
     return (count == '0) || ((count == ONE_FRAME) && tick);
   endfunction
 
-  // The hold time register is in reset with us, so the state timer takes the
-  // hold time in the first cycle after reset rather than at the reset edge.
+  // The hold time register is in reset with us, so the state timer loads the
+  // hold time in the first cycle after reset rather than at the reset edge. The
+  // expiry check reads the hold time directly in that cycle.
   logic [FRAMES_W-1:0] state_timer;
   logic state_timer_done;
   logic lowpower_timer_done;
@@ -351,8 +352,8 @@ module rbl_psm_engine
 
   // Timer loads
   always_comb begin
-    state_timer_nxt = state_timer;
-    if (restart_hold || (state_nxt != state_r)) begin
+    state_timer_nxt = state_timer_r;
+    if (first_cycle_r || restart_hold || (state_nxt != state_r)) begin
       case (state_nxt)
         ST_ACTIVE_HELD: state_timer_nxt = i_cfg.t_hold;
         ST_DOZE_AWARE, ST_SLEEP_AWARE, ST_WATCH_AWARE: state_timer_nxt = i_cfg.t_aware;
@@ -360,8 +361,8 @@ module rbl_psm_engine
         ST_ACTIVE_FREE, ST_DOZE, ST_ASLEEP, ST_WATCH_OFF: state_timer_nxt = '0;
         default: state_timer_nxt = '0;
       endcase
-    end else if (i_frame_tick && (state_timer != '0)) begin
-      state_timer_nxt = state_timer - ONE_FRAME;
+    end else if (i_frame_tick && (state_timer_r != '0)) begin
+      state_timer_nxt = state_timer_r - ONE_FRAME;
     end
   end
 
@@ -478,6 +479,11 @@ module rbl_psm_engine
 
   state_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= ST_WATCH_ON);
+
+  // The hold timer starts in the first cycle after reset, and a strobe there
+  // would not count
+  hold_start_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_cycle_r |-> !i_frame_tick);
 
   state_step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
