@@ -738,4 +738,11 @@ sleep alone   Tick count, accumulator and target are lost. The main flag stays
               and the fault clears when that transfer completes.
 ============  ===================================================================
 
+With the framer in sync, the fault of a sleep reset clears a few cycles after
+the fifth sleep edge after the sleep reset is released. Without sync it stays
+until sync returns and the anchor has been sent. ``WDOG.RUN`` does not apply to
+it unless the core stays in reset for more than ``WDOG.THRESH`` cycles. The
+watchdog then fires as well, and the fault also waits for ``WDOG.RUN`` good
+ticks, of which the first tick after the reset cannot be one.
+
 No transfer completes twice or half across a reset of either side.
