@@ -84,6 +84,8 @@ module rbl_psm_timebase_main
   localparam int DIFF_W = PHASE_W + 1;
   localparam int SFC_CHUNK = 17;
   localparam int SFC_CHUNKS = SFC_W / SFC_CHUNK;
+  localparam int SFC_LOW_W = 32;
+  localparam logic [SFC_LOW_W-1:0] SFC_LOW_BEFORE_FULL = {{(SFC_LOW_W - 1) {1'b1}}, 1'b0};
 
   localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
   localparam logic [PHASE_W-1:0] FRAME_LEN = PHASE_W'(FRAME_CYCLES);
@@ -646,6 +648,7 @@ module rbl_psm_timebase_main
   // strobes at once or skips the next natural strobe, so every frame gets
   // exactly one strobe.
   logic ft_last_r;
+  logic ft_low_full_r;
   logic skip_r;
   logic track_r;
   logic frame_tick_r;
@@ -669,7 +672,13 @@ module rbl_psm_timebase_main
   logic record;
 
   assign ft_next = ft_last_r ? '0 : ft_count_r + 1'b1;
-  assign ft_sfc_next = ft_last_r ? ft_sfc_r + 1'b1 : ft_sfc_r;
+
+  // The SFC steps in two parts. The upper bits take their carry from a
+  // registered flag of the low 32 bits, so no stage carries through 51 bits.
+  assign ft_sfc_next = ft_last_r ? {
+    ft_sfc_r[SFC_W-1:SFC_LOW_W] + (SFC_W - SFC_LOW_W)'(ft_low_full_r),
+    ft_sfc_r[SFC_LOW_W-1:0] + 1'b1
+  } : ft_sfc_r;
 
   assign sync_load = i_frame_sync && i_rx_sync;
   assign snap_load = load_r && !ft_locked_r && anchored_r && !sync_load;
@@ -706,6 +715,7 @@ module rbl_psm_timebase_main
     if (!i_rst_n) begin
       ft_count_r <= '0;
       ft_sfc_r <= '0;
+      ft_low_full_r <= 1'b0;
       ft_last_r <= 1'b0;
       ft_locked_r <= 1'b0;
       skip_r <= 1'b0;
@@ -718,7 +728,12 @@ module rbl_psm_timebase_main
       phase_err_r <= '0;
     end else begin
       ft_count_r <= ft_load ? load_count : ft_next;
-      ft_sfc_r <= ft_load ? load_sfc : ft_sfc_next;
+      ft_sfc_r   <= ft_load ? load_sfc : ft_sfc_next;
+      if (ft_load) begin
+        ft_low_full_r <= &load_sfc[SFC_LOW_W-1:0];
+      end else if (ft_last_r) begin
+        ft_low_full_r <= ft_sfc_r[SFC_LOW_W-1:0] == SFC_LOW_BEFORE_FULL;
+      end
       ft_last_r <= (ft_load ? load_count : ft_next) == FRAME_LAST;
       skip_r <= (skip_r && !ft_nat && !(ft_load && ft_fwd)) || (ft_load && ft_bwd);
       frame_tick_r <= strobe;
@@ -805,6 +820,10 @@ module rbl_psm_timebase_main
 
   a_frame_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_count_r < FRAME_LEN);
+
+  a_sfc_low_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ft_low_full_r == &ft_sfc_r[SFC_LOW_W-1:0]);
 
   // Nothing from the core acts before our flag is up
   a_tick_after_up :
