@@ -601,20 +601,21 @@ module rbl_psm_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       counter_apply_r <= '0;
-      merged_held_r <= 1'b0;
-      count_merged_r <= '0;
-      merged_full_r <= '0;
-      merged_carry_two_r <= 1'b0;
+      merged_held_r   <= 1'b0;
     end else begin
       counter_apply_r <= counter_write;
       merged_held_r   <= |(counter_write & i_events);
-      // The flags of the merged value come from the bus in the access cycle,
-      // so the landing needs no carry that depends on the value.
-      if (merged_load) begin
-        count_merged_r <= merged_value;
-        merged_full_r <= full_chunks(merged_value);
-        merged_carry_two_r <= merged_value[CHUNK_W-1:1] == '1;
-      end
+    end
+  end
+
+  // The flags of the merged value come from the bus in the access cycle, so
+  // the landing needs no carry that depends on the value. These registers are
+  // read only in the landing cycle and need no reset.
+  always_ff @(posedge i_clk) begin
+    if (merged_load) begin
+      count_merged_r <= merged_value;
+      merged_full_r <= full_chunks(merged_value);
+      merged_carry_two_r <= merged_value[CHUNK_W-1:1] == '1;
     end
   end
 
