@@ -209,6 +209,7 @@ module rbl_psm_grant_sched
   logic check_before_previous;
   logic check_before_queued;
   logic check_order;
+  logic [TIME_W-1:0] start_age;
   logic check_past;
   logic check_lead;
   logic check_miss;
@@ -227,7 +228,11 @@ module rbl_psm_grant_sched
   assign check_before_previous = previous_live_r && time_before(check_start_r, previous_end_r);
   assign check_before_queued = queued_live_r && time_before(check_start_r, queued_end_r);
   assign check_order = check_before_previous || check_before_queued;
-  assign check_past = time_before(check_start_r, i_local_time);
+  // The local time minus the start, taken from time_next_r rather than from the
+  // local time port, which is far away and heavily loaded. time_next_r plus
+  // the complement of the start is that difference without a carry in.
+  assign start_age = time_next_r + ~check_start_r;
+  assign check_past = !start_age[TIME_W-1] && (start_age != '0);
   assign check_lead = time_before(check_start_r, lead_limit_r) && !check_tx_ready_r;
   assign check_miss = check_order || check_past || check_lead;
   assign check_live = check_valid_r && !check_miss;
@@ -248,8 +253,7 @@ module rbl_psm_grant_sched
   assign check_due_next = !time_before(time_after_next_r, check_start_r);
   assign check_window = !time_before(window_limit_r, check_start_r);
   assign check_near = !time_before(gap_window_limit_r, check_start_r);
-  assign check_end_after = (check_start_r == i_local_time) ? (check_size_r > SIZE_W'(1))
-      : (check_size_r != '0);
+  assign check_end_after = (start_age == '0) ? (check_size_r > SIZE_W'(1)) : (check_size_r != '0);
 
   assign check_record = '{
           start: check_start_r,
