@@ -574,6 +574,8 @@ module rbl_psm_timebase_main
   logic [TICK_W-1:0] snap_tick_r;
   logic [SFC_W-1:0] snap_sfc_r;
   logic [SFC_W-1:0] snap_sfc_inc_r;
+  logic [SFC_LOW_W-1:0] snap_sfc_low_inc_r;
+  logic snap_sfc_carry_r;
   logic [PHASE_W-1:0] snap_phase_r;
   logic snap_diff_valid_r;
   logic [TIME_W-1:0] snap_stamp_r;
@@ -626,8 +628,15 @@ module rbl_psm_timebase_main
       snap_stamp_r <= match_last ? stamp_time_r : prev_time_r;
     end
 
+    // The SFC plus one in two steps, low 32 bits first. It is read at the
+    // wrap, at least three cycles after snap_sfc_r loads.
+    snap_sfc_low_inc_r <= snap_sfc_r[SFC_LOW_W-1:0] + 1'b1;
+    snap_sfc_carry_r <= &snap_sfc_r[SFC_LOW_W-1:0];
+    snap_sfc_inc_r <= {
+      snap_sfc_r[SFC_W-1:SFC_LOW_W] + (SFC_W - SFC_LOW_W)'(snap_sfc_carry_r), snap_sfc_low_inc_r
+    };
+
     // Cycles since the tick, and the phase plus the fixed lead
-    snap_sfc_inc_r <= snap_sfc_r + 1'b1;
     snap_diff_r <= time_r - snap_stamp_r;
     snap_base_r <= DIFF_W'(snap_phase_r) + DIFF_W'(unsigned'(SNAP_LEAD));
 
@@ -820,6 +829,10 @@ module rbl_psm_timebase_main
 
   a_frame_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_count_r < FRAME_LEN);
+
+  a_snap_sfc_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      snap_wrap_r |-> snap_sfc_inc_r == snap_sfc_r + 1'b1);
 
   a_sfc_low_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
