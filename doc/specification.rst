@@ -305,6 +305,14 @@ The sequencer's cycle-level rules are these.
   change and at every acknowledgment change while the domain is in flight, so
   each leg of a round trip gets the full timeout. The fault pulse comes
   ``TIMEOUT`` + 1 cycles after the request change shows on ``o_pwr_req``.
+* Every transition ends, acknowledged or timed out, within 2 x ``TIMEOUT`` + 4
+  cycles. We count from 1 in the first cycle that shows the latest request
+  change on ``o_pwr_req`` (or the first cycle of a take-down) up to the last
+  cycle in flight. A transition that starts with the PMU idle at the old level
+  ends within ``TIMEOUT`` + 1. The 4 cycles beyond the two timeouts come from a
+  leg that the PMU started before the request change, such as a rise cut off by
+  a main reset, because its end still reloads the timeout. With the reset
+  value of ``TIMEOUT`` (124,416) the bound is 248,836 cycles, or 400 µs.
 * After a timeout or a dropped acknowledgment the domain counts as finished
   until it settles or its request changes. Faults found in the same cycle are
   all counted, one per cycle, from a backlog of up to 63.

@@ -8,8 +8,7 @@ module rbl_psm_formal_pwr_bound
     parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_MIN,
     parameter int TIMEOUT_MIN = 0,
     parameter int TIMEOUT_MAX = 3,
-    parameter bit DROPS = 1'b1,
-    parameter int SLACK = 4
+    parameter bit DROPS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +22,7 @@ module rbl_psm_formal_pwr_bound
     input logic [NUM_DOMAINS-1:0] i_drop
 );
 
-  localparam int AGE_W = $clog2(2 * TIMEOUT_MAX + SLACK + 2) + 1;
+  localparam int AGE_W = $clog2(2 * TIMEOUT_MAX + PWR_ROUND_TRIP_SLACK + 2) + 1;
 
   // First cycle in reset
   logic init_r = 1'b1;
@@ -171,8 +170,8 @@ module rbl_psm_formal_pwr_bound
       end
     end
 
-    assign single_limit = AGE_W'(timeout[d]) + AGE_W'(1);
-    assign round_trip_limit = AGE_W'({timeout[d], 1'b0}) + AGE_W'(SLACK);
+    assign single_limit = AGE_W'(pwr_leg_bound(timeout[d]));
+    assign round_trip_limit = AGE_W'(pwr_round_trip_bound(timeout[d]));
 
     always_comb begin
       if (check_r) begin

@@ -276,4 +276,21 @@ package rbl_psm_pkg;
     return kind == DK_TX;
   endfunction
 
+  // Power transition bounds
+  // Counted in main cycles, from 1 in the first cycle that shows the new
+  // request on o_pwr_req (or the first cycle of a take-down) to the last
+  // cycle in flight. A leg that the PMU started before the latest request
+  // change, such as a rise cut off by a main reset, reloads the timeout when
+  // it ends, so a round trip needs four cycles beyond the two timeouts.
+  localparam int PWR_BOUND_W = CYC_W + 2;
+  localparam int PWR_ROUND_TRIP_SLACK = 4;
+
+  function automatic logic [PWR_BOUND_W-1:0] pwr_leg_bound(logic [CYC_W-1:0] timeout);
+    return PWR_BOUND_W'(timeout) + PWR_BOUND_W'(1);
+  endfunction
+
+  function automatic logic [PWR_BOUND_W-1:0] pwr_round_trip_bound(logic [CYC_W-1:0] timeout);
+    return {1'b0, timeout, 1'b0} + PWR_BOUND_W'(PWR_ROUND_TRIP_SLACK);
+  endfunction
+
 endpackage

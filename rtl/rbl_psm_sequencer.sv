@@ -358,13 +358,38 @@ module rbl_psm_sequencer
     end
   end
 
+  // Quiet domains
+  // A transition is a single leg only if the PMU was idle at the old level when
+  // the request changed. The model cannot see a rise that the PMU started
+  // before the main reset until its acknowledgment has been high once, and it
+  // sees a dropped acknowledgment two cycles late, so we also require the
+  // level at the port and in the first synchronizer stage.
+  logic [NUM_DOMAINS-1:0] check_ack_stage_r;
+  logic [NUM_DOMAINS-1:0] check_ack_seen_r;
+  logic [NUM_DOMAINS-1:0] check_quiet;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_ack_stage_r <= '0;
+      check_ack_seen_r  <= '0;
+    end else begin
+      check_ack_stage_r <= i_pwr_ack;
+      check_ack_seen_r  <= check_ack_seen_r | ack_sync;
+    end
+  end
+
+  assign check_quiet = check_ack_seen_r & ~open_r & settled & ~(i_pwr_ack ^ req_r)
+      & ~(check_ack_stage_r ^ req_r) & ~(ack_prev_r ^ req_r);
+
   // Age of each transition since its last request change or reopening, the
-  // timeout it was started with, and whether the PMU was idle at the start
-  localparam int AGE_W = CYC_W + 2;
+  // largest timeout loaded since then, and whether it is a single leg
+  localparam int AGE_W = PWR_BOUND_W;
 
   logic [NUM_DOMAINS-1:0][AGE_W-1:0] check_age_r;
   logic [NUM_DOMAINS-1:0][CYC_W-1:0] check_limit_r;
   logic [NUM_DOMAINS-1:0] check_single_r;
+  logic [NUM_DOMAINS-1:0][AGE_W-1:0] check_leg_limit;
+  logic [NUM_DOMAINS-1:0][AGE_W-1:0] check_trip_limit;
   logic [NUM_DOMAINS-1:0] walk_start;
   logic [NUM_DOMAINS-1:0] sync_drop;
 
@@ -380,14 +405,23 @@ module rbl_psm_sequencer
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (change[d] || reopen[d]) begin
           check_age_r[d] <= AGE_W'(1'b1);
-          check_single_r[d] <= change[d] && !open_r[d] && settled[d];
+          check_single_r[d] <= change[d] && check_quiet[d];
         end else if (open_r[d]) begin
           check_age_r[d] <= check_age_r[d] + AGE_W'(1'b1);
         end
-        if (open_r[d] && load_r[d] && (check_age_r[d] == AGE_W'(1'b1))) begin
-          check_limit_r[d] <= i_timeout[d];
+        if (open_r[d] && load_r[d]) begin
+          if ((check_age_r[d] == AGE_W'(1'b1)) || (i_timeout[d] > check_limit_r[d])) begin
+            check_limit_r[d] <= i_timeout[d];
+          end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      check_leg_limit[d]  = pwr_leg_bound(check_limit_r[d]);
+      check_trip_limit[d] = pwr_round_trip_bound(check_limit_r[d]);
     end
   end
 
@@ -402,11 +436,11 @@ module rbl_psm_sequencer
     // reversal the PMU may owe two legs, each with a fresh timeout.
     transition_bound_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        open_r[d] && check_single_r[d] |-> check_age_r[d] <= AGE_W'(check_limit_r[d]) + AGE_W'(1'b1));
+        open_r[d] && check_single_r[d] |-> check_age_r[d] <= check_leg_limit[d]);
 
     round_trip_bound_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        open_r[d] |-> check_age_r[d] <= AGE_W'({check_limit_r[d], 1'b0}) + AGE_W'(2'd2));
+        open_r[d] |-> check_age_r[d] <= check_trip_limit[d]);
 
     finished_on_level_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -483,6 +517,71 @@ module rbl_psm_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault == $past(
       timeout_hit | drop_hit
   ));
+
+  // Largest timeout since reset
+  logic [CYC_W-1:0] check_timeout_max_r;
+  logic [CYC_W-1:0] check_timeout_max;
+
+  always_comb begin
+    check_timeout_max = check_timeout_max_r;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (i_timeout[d] > check_timeout_max) begin
+        check_timeout_max = i_timeout[d];
+      end
+    end
+  end
+
+  // Cycles since the inputs or a request last moved
+  localparam int GAP_W = 32;
+  localparam logic [GAP_W-1:0] CHECK_DOMAINS = NUM_DOMAINS;
+
+  pwr_target_e check_target_r;
+  logic check_demand_r;
+  logic check_sync_r;
+  logic check_run_r;
+  logic check_still;
+  logic [GAP_W-1:0] check_gap_r;
+  logic [GAP_W-1:0] check_trip_max;
+  logic [GAP_W-1:0] check_gap_limit;
+
+  assign check_still = check_run_r && (i_target == check_target_r)
+      && (i_tx_demand == check_demand_r) && (i_rx_sync == check_sync_r);
+
+  // The transition in flight and a take-down of every other domain each fit a
+  // round trip, and the walk needs a cycle to start the next one.
+  assign check_trip_max = GAP_W'(pwr_round_trip_bound(check_timeout_max));
+  assign check_gap_limit = CHECK_DOMAINS * (check_trip_max + 32'd1) + 32'd4;
+
+  always_ff @(posedge i_clk) begin
+    check_target_r <= i_target;
+    check_demand_r <= i_tx_demand;
+    check_sync_r   <= i_rx_sync;
+    check_run_r    <= i_rst_n;
+    if (!i_rst_n) begin
+      check_timeout_max_r <= '0;
+      check_gap_r <= '0;
+    end else begin
+      check_timeout_max_r <= check_timeout_max;
+      if (!check_still || (o_pwr_req != req_delay_r[1])) begin
+        check_gap_r <= '0;
+      end else if (check_gap_r != '1) begin
+        check_gap_r <= check_gap_r + 32'd1;
+      end
+    end
+  end
+
+  // A request moves only to the level wanted in the cycle before.
+  moves_toward_wanted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_run_r |-> ((o_pwr_req ^ req_delay_r[1]) & (o_pwr_req ^ $past(
+      wanted
+  ))) == '0);
+
+  // While the inputs hold still, the requests never stand still for longer
+  // than one round trip per domain unless they are all at their wanted levels.
+  no_stall_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_still && (check_gap_r >= check_gap_limit) |-> o_pwr_req == wanted);
 `endif
 
 endmodule
