@@ -293,7 +293,13 @@ acknowledgment is high as in flight downward, waits for each to fall (with its
 timeout), and only then raises domains in order.
 
 The transmitter is acknowledged (for the grant scheduler) when every TX domain
-has its request high and its synchronized acknowledgment high.
+has its request high and has settled there, meaning that the acknowledgment of
+its latest rise has arrived. A plain rise is acknowledged in the cycle its
+synchronized acknowledgment rises. After a reversal in the middle of a
+power-down, the acknowledgment is still high from the abandoned rise while the
+PMU powers the domain down, and that does not count. The transmitter is
+acknowledged only once the acknowledgment has fallen and risen again, even if
+the domain timed out meanwhile.
 
 The sequencer's cycle-level rules are these.
 
@@ -313,6 +319,15 @@ The sequencer's cycle-level rules are these.
   leg that the PMU started before the request change, such as a rise cut off by
   a main reset, because its end still reloads the timeout. With the reset
   value of ``TIMEOUT`` (124,416) the bound is 248,836 cycles, or 400 µs.
+* A domain is settled in cycle n when its synchronized acknowledgment equals
+  its request, the request is the same in cycles n - 2, n - 1 and n, and the
+  PMU model is idle. The model is busy in cycle n if the synchronized
+  acknowledgment did not change in cycle n and either the model was busy in
+  cycle n - 1 or the request in cycle n - 3 differed from the synchronized
+  acknowledgment in cycle n - 1. When cycle n - 1 is one of the three quiet
+  cycles after reset, the model counts as busy in it if the synchronized
+  acknowledgment was high then. The transmitter is acknowledged in cycle n
+  when every TX domain has its request high and is settled in cycle n.
 * After a timeout or a dropped acknowledgment the domain counts as finished
   until it settles or its request changes. Faults found in the same cycle are
   all counted, one per cycle, from a backlog of up to 63.

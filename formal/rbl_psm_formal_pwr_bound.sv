@@ -197,4 +197,39 @@ module rbl_psm_formal_pwr_bound
     end
   end
 
+  // Transmitter ready
+  // Ready must mean that the PMU has finished the latest rise of every TX
+  // domain, as far as the synchronizer shows it. A TX request that rises while
+  // the PMU is still taking the domain down marks a reversal, so the cover can
+  // reach ready at the end of such a round trip.
+  logic [NUM_DOMAINS-1:0] tx_domain;
+  logic [NUM_DOMAINS-1:0] tx_up;
+  logic [NUM_DOMAINS-1:0] tx_reversed_r;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      tx_domain[d] = kind_is_tx(DOMAIN_KIND[d]);
+    end
+  end
+
+  assign tx_up = pwr_req & ~busy_delay_r[2] & ack_delay_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_reversed_r <= '0;
+    end else begin
+      tx_reversed_r <= (tx_reversed_r & pwr_req)
+          | (tx_domain & pwr_req & ~req_prev_r & pmu_busy & pwr_ack);
+    end
+  end
+
+  always_comb begin
+    if (check_r) begin
+      tx_ready_up : assert (!tx_ready || ((tx_domain & ~tx_up) == '0));
+
+      tx_ready_reached : cover (tx_ready);
+      tx_ready_after_reversal : cover (tx_ready && ((tx_reversed_r & tx_domain) != '0));
+    end
+  end
+
 endmodule

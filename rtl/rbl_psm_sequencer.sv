@@ -335,9 +335,12 @@ module rbl_psm_sequencer
   end
 
   // Outputs
+  // The transmitter is ready only when the PMU model shows every TX domain idle
+  // at a high request. After a reversal the acknowledgment of the abandoned
+  // rise is still high while the PMU powers down, and it must not count.
   assign o_pwr_req = req_r;
   assign o_ack_sync = ack_sync;
-  assign o_tx_ready = &((req_r & ack_sync) | ~tx_domain);
+  assign o_tx_ready = &((req_r & settled) | ~tx_domain);
   assign o_fault = timeout_hit_r | drop_hit_r;
   assign o_ev_timeout = timeout_backlog_r != '0;
   assign o_ev_drop = drop_backlog_r != '0;
@@ -517,6 +520,15 @@ module rbl_psm_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault == $past(
       timeout_hit | drop_hit
   ));
+
+  // Transmitter ready only with every TX domain up and out of flight
+  tx_ready_up_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_ready |-> (tx_domain & ~(req_r & ack_sync)) == '0);
+
+  tx_ready_not_in_flight_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_ready |-> (tx_domain & (open_hold | (faulted_r & ~settled))) == '0);
 
   // Largest timeout since reset
   logic [CYC_W-1:0] check_timeout_max_r;
