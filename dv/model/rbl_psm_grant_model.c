@@ -93,6 +93,7 @@ typedef struct {
   int guard_ok;
   int ended;
   long long tx_drop_step;
+  long long tx_down_step; /* a TX domain not up inside the burst */
 } record_t;
 
 typedef struct {
@@ -100,6 +101,7 @@ typedef struct {
   int sync;
   int acked;
   int tx_req;
+  int tx_up;
   int state;
 } hist_t;
 
@@ -269,6 +271,14 @@ static int resolve(model_t *m, record_t *r, int outcome) {
   if (outcome == RBL_GM_SERVED && r->ended && r->tx_drop_step >= 0) {
     describe(r, text, sizeof text);
     return fail(m, "%s was served, but a TX request fell at step %lld inside the burst", text, r->tx_drop_step);
+  }
+  if (outcome == RBL_GM_SERVED && r->start_step <= m->now && !r->tx_port_at_start) {
+    describe(r, text, sizeof text);
+    return fail(m, "%s was served, but a TX domain was not up at its start", text);
+  }
+  if (outcome == RBL_GM_SERVED && r->tx_down_step >= 0) {
+    describe(r, text, sizeof text);
+    return fail(m, "%s was served, but a TX domain was not up at step %lld inside the burst", text, r->tx_down_step);
   }
   return 0;
 }
@@ -543,6 +553,7 @@ static void on_accept(model_t *m, const int *in) {
   r->turn_on_step = r->start_step - (long long)m->guard - (long long)m->warmup;
   r->on_step = r->turn_on_step > m->now + 2 ? r->turn_on_step : m->now + 2;
   r->tx_drop_step = -1;
+  r->tx_down_step = -1;
   r->miss_reason = -1;
 
   r->order_prev = m->has_prev && m->now - m->prev_end_step <= FORGET &&
@@ -588,8 +599,16 @@ static int record_step(model_t *m, int index) {
   }
 
   /* the burst itself: TX requests stay up while the receiver is in sync */
-  if (n > r->start_step + START_WINDOW && n < r->end_step && r->tx_drop_step < 0) {
-    if (seen_over(m, n - START_WINDOW, n, F_SYNC) == 2 && h->tx_req < m->tx_domains) r->tx_drop_step = n;
+  if (n > r->start_step + START_WINDOW && n < r->end_step && seen_over(m, n - START_WINDOW, n, F_SYNC) == 2) {
+    if (r->tx_drop_step < 0 && h->tx_req < m->tx_domains) r->tx_drop_step = n;
+    if (r->tx_down_step < 0 && !h->tx_up) {
+      r->tx_down_step = n;
+      if (r->resolved && r->outcome == RBL_GM_SERVED) {
+        char text[160];
+        describe(r, text, sizeof text);
+        return fail(m, "%s was served, but a TX domain was not up at step %lld inside the burst", text, n);
+      }
+    }
   }
   if (n == r->end_step) {
     char text[160];
@@ -781,6 +800,7 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   h->sync = in[RBL_GM_IN_RX_SYNC] != 0;
   h->acked = in[RBL_GM_IN_TX_ACKED] != 0;
   h->tx_req = in[RBL_GM_IN_TX_REQ];
+  h->tx_up = in[RBL_GM_IN_TX_PORT] != 0;
 
   if (!in[RBL_GM_IN_RST_N]) {
     if (!m->in_reset || m->nrec) model_reset(m);

@@ -22,8 +22,11 @@ enum {
 /*
  * Step inputs, one int each, sampled at a rising edge of i_clk. Every value
  * is the one the port held in the cycle that ends at this edge, except
- * TX_ACKED, which the testbench forms as the specification defines it: every
- * TX request high with its acknowledgment as a two-flop synchronizer shows it.
+ * TX_ACKED and TX_PORT, which the testbench forms from the PMU's true state.
+ * A TX domain is up when its PMU is idle with the acknowledgment high, so a
+ * domain that still finishes a power-down after a reversal is not up.
+ * TX_ACKED is every TX request high with every TX domain up as a two-flop
+ * synchronizer shows it, which is the acknowledgment of the latest rising leg.
  */
 enum {
   RBL_GM_IN_RST_N = 0,
@@ -34,7 +37,7 @@ enum {
   RBL_GM_IN_TAG,
   RBL_GM_IN_READY,      /* o_grant_ready */
   RBL_GM_IN_TX_ACKED,   /* transmitter acknowledged, synchronized view */
-  RBL_GM_IN_TX_PORT,    /* every TX request and acknowledgment high at the ports */
+  RBL_GM_IN_TX_PORT,    /* every TX request high and every TX domain up now */
   RBL_GM_IN_TX_REQ,     /* number of TX requests high */
   RBL_GM_IN_STATE,      /* o_state */
   RBL_GM_IN_RX_SYNC,    /* i_rx_sync */

@@ -49,6 +49,18 @@ module rbl_psm_pmu_model #(
     o_pwr_ack[domain] = 1'b0;
   endtask
 
+  // True power state: a domain is up only while idle with its acknowledgment
+  // high, so a domain still finishing a power-down after a reversal is not up.
+  function automatic bit up(input int domain);
+    return o_pwr_ack[domain] === 1'b1 && !busy[domain];
+  endfunction
+
+  function automatic logic [NUM_DOMAINS-1:0] up_mask();
+    logic [NUM_DOMAINS-1:0] mask;
+    for (int d = 0; d < NUM_DOMAINS; d++) mask[d] = up(d);
+    return mask;
+  endfunction
+
   function automatic bit idle();
     for (int d = 0; d < NUM_DOMAINS; d++) if (busy[d]) return 1'b0;
     return 1'b1;

@@ -65,8 +65,8 @@ localparam int GRANT_STEP_CYCLES = 6;
 
 chandle gm;
 int gm_in[GM_IN_WORDS];
-logic [NUM_DOMAINS-1:0] gm_ack_d1 = '0;
-logic [NUM_DOMAINS-1:0] gm_ack_d2 = '0;
+logic [NUM_DOMAINS-1:0] gm_up_d1 = '0;
+logic [NUM_DOMAINS-1:0] gm_up_d2 = '0;
 logic [NUM_DOMAINS-1:0] gm_req_prev = '0;
 psm_state_e gm_state_prev = ST_ACTIVE_HELD;
 
@@ -114,8 +114,10 @@ always @(posedge clk) begin
     gm_accept_tag = grant_tag;
   end
 
-  // the transmitter as the scheduler sees it: every TX request high with its
-  // acknowledgment through a two-flop synchronizer
+  // The transmitter as the scheduler must see it: every TX request high and
+  // the acknowledgment of its latest rising leg through the synchronizer. A
+  // domain still finishing a power-down after a reversal keeps its old high
+  // acknowledgment, so we take the PMU's true state rather than the port.
   gm_in[GM_IN_RST_N] = int'(rst_n);
   gm_in[GM_IN_LOCAL_TIME] = int'(local_time);
   gm_in[GM_IN_ACCEPT] = int'(grant_valid === 1'b1 && grant_ready === 1'b1);
@@ -123,8 +125,8 @@ always @(posedge clk) begin
   gm_in[GM_IN_SIZE] = int'(grant_size);
   gm_in[GM_IN_TAG] = int'(grant_tag);
   gm_in[GM_IN_READY] = int'(grant_ready === 1'b1);
-  gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_ack_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
-  gm_in[GM_IN_TX_PORT] = int'((pwr_req & pwr_ack & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_up_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_PORT] = int'((pwr_req & u_pmu.up_mask() & GRANT_TX_MASK) === GRANT_TX_MASK);
   gm_in[GM_IN_TX_REQ] = $countones(tx_req);
   gm_in[GM_IN_STATE] = int'(state);
   gm_in[GM_IN_RX_SYNC] = int'(rx_sync === 1'b1);
@@ -141,8 +143,8 @@ always @(posedge clk) begin
     tb_fail({"grant model: ", rbl_psm_grant_model_message(gm)});
   end
 
-  gm_ack_d2 = gm_ack_d1;
-  gm_ack_d1 = pwr_ack;
+  gm_up_d2 = gm_up_d1;
+  gm_up_d1 = u_pmu.up_mask();
   gm_req_prev = tx_req | (pwr_req & ~GRANT_TX_MASK);
   gm_state_prev = state;
 end
@@ -1025,6 +1027,140 @@ task automatic test_grant_tx_reversal();
 endtask
 
 // ---------------------------------------------------------------------------
+// Transmitter ready across a reversal. In doze the TX domains walk down after
+// a burst; a grant or a wake in mid power-down reverses them, and the old high
+// acknowledgment must not count as ready until the new rising leg is back.
+
+function automatic logic [NUM_DOMAINS-1:0] grant_tx_up();
+  return u_pmu.up_mask() & GRANT_TX_MASK;
+endfunction
+
+function automatic int grant_tx_down_total();
+  int total = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) if (DOMAIN_KIND[d] == DK_TX) total += int'(u_pmu.down_cycles[d]);
+  return total;
+endfunction
+
+// A served burst in doze, then the cycle its TX request falls
+task automatic grant_burst_then_fall(input string what, output longint fall_cycle);
+  logic [TAG_W-1:0] tag;
+  longint fall_before;
+  fall_before = gm_tx_fall_cycle;
+  tag = grant_new_tag();
+  grant_send_lead(grant_warmup() + grant_guard() + 100, 500, tag);
+  grant_expect_outcome(tag, GM_SERVED, {what, ": burst before the power-down"});
+  grant_limit(20_000, {what, ": TX request falling after the burst"});
+  wait (gm_tx_fall_cycle > fall_before && gm_tx_fall_cycle > gm_accept_cycle);
+  grant_unlimit();
+  fall_cycle = gm_tx_fall_cycle;
+endtask
+
+// Wait for a record's start and sample the PMU's true TX state there; the
+// record must come out as the specification gives it, and a served record
+// must have every TX domain up from its start to its end.
+task automatic grant_judge_start(input logic [TAG_W-1:0] tag, input int outcome, input string what);
+  longint start_cycle;
+  longint end_cycle;
+  logic [NUM_DOMAINS-1:0] up_at_start;
+  bit down_in_burst;
+  grant_wait_accept(tag);
+  start_cycle = gm_accept_cycle + rbl_psm_grant_model_lead(gm, int'(tag));
+  end_cycle = start_cycle + 1000;
+  wait_cycles(start_cycle - cyc);
+  @(negedge clk);
+  up_at_start = grant_tx_up();
+  down_in_burst = 1'b0;
+  while (cyc < end_cycle) begin
+    @(negedge clk);
+    if (grant_tx_up() != GRANT_TX_MASK && rx_sync === 1'b1) down_in_burst = 1'b1;
+  end
+  grant_expect_outcome(tag, outcome, what);
+  if (outcome == GM_SERVED) begin
+    check(up_at_start == GRANT_TX_MASK, $sformatf("%s: served with TX domains %b of %b up at its start", what,
+                                                  up_at_start, GRANT_TX_MASK));
+    check(!down_in_burst, $sformatf("%s: served with a TX domain not up during the burst", what));
+  end
+endtask
+
+task automatic test_grant_tx_ready_reversal();
+  int warmup;
+  int guard;
+  int down;
+  int down_total;
+  int points[$];
+  int reversals;
+  logic [TAG_W-1:0] tag;
+  longint fall_cycle;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(80), .gap(1000));
+  grant_tx_times(2_000, 3_000);
+  grant_configure(64, 1000);
+  warmup = grant_warmup();
+  guard = grant_guard();
+  down = 3_000;
+  down_total = grant_tx_down_total();
+  metric("warmup", $sformatf("%0d", warmup));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 100_000, "doze");
+
+  // Points in the walk down, measured from the first TX request falling. In
+  // the maximum build the later points fall in the second TX domain's
+  // power-down.
+  points = '{40, down / 2, down - 300};
+  if (grant_tx_domains() > 1) points = '{40, down / 2, down + 200, down + down / 2, down_total - 300};
+  reversals = 0;
+
+  // A grant whose lead is the warm-up, or the warm-up and half the guard,
+  // reverses the walk; it must be served with the transmitter really up.
+  foreach (points[i]) begin
+    string what;
+    int lead;
+    what = $sformatf("grant reversal %0d cycles into the power-down", points[i]);
+    grant_burst_then_fall(what, fall_cycle);
+    wait_cycles(fall_cycle + points[i] - cyc);
+    @(negedge clk);
+    check(grant_tx_up() != GRANT_TX_MASK && !u_pmu.idle(), {what, ": stimulus: a TX domain is powering down"});
+    lead = i % 2 == 0 ? warmup : warmup + guard / 2;
+    tag = grant_new_tag();
+    grant_send_lead(lead, 1000, tag);
+    grant_expect_lead(tag, lead);
+    grant_judge_start(tag, GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 100_000, {what, ": walk down after the grant"});
+  end
+
+  // A software wake reverses the walk; a grant with a short lead right after
+  // the reversal finds the transmitter not acknowledged, because the domain
+  // still has to finish its power-down and rise again.
+  foreach (points[i]) begin
+    string what;
+    longint rise_before;
+    int lead;
+    what = $sformatf("wake reversal %0d cycles into the power-down", points[i]);
+    grant_burst_then_fall(what, fall_cycle);
+    wait_cycles(fall_cycle + points[i] - 3 - cyc);
+    rise_before = gm_tx_rise_cycle;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0, 1'b1));
+    grant_limit(32, {what, ": TX request reversal after the wake"});
+    wait (gm_tx_rise_cycle > rise_before);
+    grant_unlimit();
+    reversals++;
+    lead = 200;
+    @(negedge clk);
+    check(grant_tx_up() != GRANT_TX_MASK && !u_pmu.idle(), {what, ": stimulus: a TX domain still powering down"});
+    tag = grant_new_tag();
+    grant_send_lead(lead, 500, tag);
+    grant_expect_lead(tag, lead);
+    check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: TX domain still down at acceptance"});
+    grant_judge_start(tag, MISS_LEAD, what);
+    grant_drain();
+    wait_state(ST_DOZE, 4 * FRAME_CYCLES, {what, ": back to doze"});
+    grant_wait_tx(1'b0, 100_000, {what, ": walk down in doze"});
+  end
+  metric("wake_reversals", $sformatf("%0d", reversals));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Local time wrap
 
 task automatic test_grant_time_wrap();
@@ -1083,6 +1219,7 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_burst_aware": test_grant_burst_aware();
     "grant_aware_queued": test_grant_aware_queued();
     "grant_tx_reversal": test_grant_tx_reversal();
+    "grant_tx_ready_reversal": test_grant_tx_ready_reversal();
     "grant_time_wrap": test_grant_time_wrap();
     default: known = 1'b0;
   endcase
