@@ -636,6 +636,22 @@ module rbl_psm_tb
     req_prev = pwr_req;
   end
 
+  // Local time: LOCAL_TIME_START in reset and in the first cycle after it,
+  // then one count per cycle, wrapping at 2^32
+  longint local_expect = 0;
+  bit local_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (local_known && local_time !== local_expect[31:0])
+      tb_fail($sformatf("o_local_time 0x%08h, expected 0x%08h", local_time, local_expect[31:0]));
+    if (!rst_n) begin
+      local_expect = longint'(LOCAL_TIME_START);
+      local_known = 1'b1;
+    end else if (local_known) begin
+      local_expect++;
+    end
+  end
+
   // ------------------------------------------------------------------------
   // Common sequences
 

@@ -444,6 +444,38 @@ task automatic grant_train_wait_source();
   while (grant_train_run && !u_grant.quiet()) grant_pause(16);
 endtask
 
+bit grant_train_wrap_aim = 1'b0;
+
+// One batch at the local time wrap: a burst across it, an overlapping
+// record that is out of order across it, and a record whose turn-on time
+// lies before the wrap and its start after it
+task automatic grant_train_at_wrap(inout logic [TIME_W-1:0] next_start, inout logic [TIME_W-1:0] last_start,
+                                   inout int last_size);
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] after;
+  int size;
+  int after_size;
+  int lead;
+  size = 200 + int'($urandom % (grant_warmup() / 2));
+  start = 32'd0 - 32'(size / 2);
+  if (signed'(start - next_start) < 0) begin
+    $display("grant wrap: the train passed the wrap before its batch, next start 0x%08h", next_start);
+    return;
+  end
+  after = start + 32'(size) + 32'd1 + 32'($urandom % (grant_warmup() / 2));
+  after_size = 1 + int'($urandom % 3000);
+  lead = grant_warmup() + grant_guard() + int'($urandom % 2000);
+  if (signed'(start - local_time) > lead) grant_wait_time(start - 32'(lead));
+  grant_send(start, SIZE_W'(size), 1'b0, grant_new_tag());
+  grant_send(start + 32'(size / 4), 17'd100, 1'b0, grant_new_tag());
+  grant_send(after, SIZE_W'(after_size), 1'b0, grant_new_tag());
+  grant_train_records += 3;
+  last_start = after;
+  last_size = after_size;
+  next_start = after + 32'(after_size);
+  grant_train_wait_source();
+endtask
+
 // Records in start order with random gaps, leads and sizes; now and then a
 // batch that queues up, a record that lands while the transmitter powers
 // down, an overlapping record or one already past
@@ -478,6 +510,12 @@ task automatic grant_train_source();
           grant_train_wait_source();
         end
       end
+    end
+
+    if (grant_train_wrap_aim && signed'(32'd0 - next_start) < 200_000) begin
+      grant_train_at_wrap(next_start, last_start, last_size);
+      grant_train_wrap_aim = 1'b0;
+      continue;
     end
 
     batch = ($urandom % 8 == 0) ? 2 + int'($urandom % (GRANT_DEPTH + 2)) : 1;
@@ -1161,46 +1199,108 @@ task automatic test_grant_tx_ready_reversal();
 endtask
 
 // ---------------------------------------------------------------------------
-// Local time wrap
+// Local time wrap: a random train whose records straddle the wrap, in doze
+// and at full power. Only the wrap build starts the local time close enough
+// to its wrap for a run to reach it.
+
+int grant_wrap_across = 0;
+int grant_wrap_turn_on_before = 0;
+int grant_wrap_accept_before = 0;
+logic [TAG_W-1:0] grant_wrap_tags[$];
+
+// Classify each accepted record against the wrap by its distance from the
+// acceptance. A record accepted after the wrap is 2^32 cycles away from the
+// next one and falls in no class.
+always @(posedge clk) begin
+  if (rst_n && grant_valid === 1'b1 && grant_ready === 1'b1) begin
+    longint to_wrap;
+    longint lead;
+    longint turn_on;
+    to_wrap = (64'd1 << 32) - longint'(local_time);
+    lead = longint'(signed'(grant_start - local_time));
+    turn_on = lead - grant_guard() - grant_warmup();
+    if (lead > 0) begin
+      if (lead >= to_wrap) grant_wrap_accept_before++;
+      if (lead < to_wrap && lead + longint'(grant_size) > to_wrap) begin
+        grant_wrap_across++;
+        grant_wrap_tags.push_back(grant_tag);
+      end
+      if (turn_on > 0 && turn_on < to_wrap && lead >= to_wrap) begin
+        grant_wrap_turn_on_before++;
+        grant_wrap_tags.push_back(grant_tag);
+      end
+    end
+  end
+end
 
 task automatic test_grant_time_wrap();
-  logic [TAG_W-1:0] tag[3];
-  // Straight out of reset the local time is near zero: records from before
-  // the wrap are past, and a turn-on time falls below zero. The registers
-  // still hold their reset values here.
+  longint to_wrap;
+  logic [TAG_W-1:0] tag[2];
+  int served;
+  int up;
+  int down;
+  to_wrap = (64'd1 << 32) - longint'(LOCAL_TIME_START);
+  if (to_wrap > 30_000_000)
+    tb_fail($sformatf("the local time starts at 0x%08h, %0d cycles before its wrap: run this test in the wrap build",
+                      LOCAL_TIME_START, to_wrap));
+  max_cycles = to_wrap + 10_000_000;
+
+  // Straight out of reset: records half the range ahead and just behind are past
   boot();
   grant_limit(64, "grant port ready after reset");
   wait (grant_ready === 1'b1);
   grant_unlimit();
-  for (int i = 0; i < 3; i++) tag[i] = grant_new_tag();
+  for (int i = 0; i < 2; i++) tag[i] = grant_new_tag();
   @(negedge clk);
-  grant_send(32'h8000_0010, 17'd100, 1'b0, tag[0]);
-  grant_send(32'hFFFF_FF00, 17'd100, 1'b0, tag[1]);
-  grant_send(local_time + 32'(grant_warmup() + 20), 17'd20_000, 1'b0, tag[2]);
+  grant_send(local_time + 32'h8000_0010, 17'd100, 1'b0, tag[0]);
+  grant_send(local_time - 32'd256, 17'd100, 1'b0, tag[1]);
   grant_expect_outcome(tag[0], MISS_PAST, "start half the time range ahead");
-  grant_expect_outcome(tag[1], MISS_PAST, "start just before the wrap");
+  grant_expect_outcome(tag[1], MISS_PAST, "start just behind the local time");
   wait_sync(400_000);
-  grant_wait_time(32'(grant_warmup() + 2000));
-  grant_status_check();
-  grant_wait_time(32'(grant_warmup() + 10_000));
-  grant_status_check();
   grant_drain();
 
-`ifdef RBL_PSM_TB_LOCAL_TIME_PRESET
-  grant_configure(64, 2000);
-  `RBL_PSM_TB_LOCAL_TIME_PRESET(32'hFFFF_FFFF - 32'd400_000)
-  grant_full_power();
+  up = 1000 + int'($urandom % 2000);
+  down = 500 + int'($urandom % 1000);
+  reg_write(ADDR_T_HOLD, 32'd1);
+  reg_write(ADDR_T_AWARE, 32'd1);
+  reg_write(ADDR_T_LOWPOWER, 32'd3);
+  grant_tx_times(up, down);
+  grant_configure(64, 200 + int'($urandom % 3000));
+  restart_hold();
+  olt_allow(3'b001);
+  $display("grant wrap: TX up %0d down %0d cycles, warm-up %0d, guard %0d, gap %0d", up, down, grant_warmup(),
+           grant_guard(), grant_gap());
+
+  // The train starts half a million cycles before the wrap and aims one
+  // batch at it: a burst across the wrap, an overlapping record, and a record
+  // whose turn-on time lies before the wrap and its start after it.
+  grant_wait_time(32'd0 - 32'd500_000);
+  metric("cycles_to_train", $sformatf("%0d", cyc));
+  grant_train_wrap_aim = 1'b1;
   grant_train_run = 1'b1;
   fork
     grant_train_source();
   join_none
-  grant_train_for(800_000);
+  for (int round = 0; round < 3; round++) begin
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    grant_train_for(3 * FRAME_CYCLES);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    grant_train_for(FRAME_CYCLES);
+  end
   grant_train_run = 1'b0;
-  check(local_time < 32'h8000_0000, "the grant train crossed the wrap");
-`else
-  grant_check_later(1'b0, "the local time cannot be brought near its wrap, so no grant train crossed it");
-`endif
+  check(local_time < 32'h8000_0000 && local_expect >= (64'd1 << 32), "stimulus: the train crossed the wrap");
   grant_finish();
+
+  served = 0;
+  foreach (grant_wrap_tags[i]) if (rbl_psm_grant_model_outcome(gm, int'(grant_wrap_tags[i])) == GM_SERVED) served++;
+  metric("records_across_wrap", $sformatf("%0d", grant_wrap_across));
+  metric("records_turn_on_before_wrap", $sformatf("%0d", grant_wrap_turn_on_before));
+  metric("records_accepted_before_wrap", $sformatf("%0d", grant_wrap_accept_before));
+  metric("wrap_records_served", $sformatf("%0d", served));
+  metric("train_records_sent", $sformatf("%0d", grant_train_records));
+  check(grant_wrap_across > 0 && grant_wrap_turn_on_before > 0 && grant_wrap_accept_before > 0,
+        "stimulus: records across the wrap, with a turn-on before it, and accepted before it");
+  check(served > 0, "stimulus: a record at the wrap was served");
 endtask
 
 // ---------------------------------------------------------------------------
