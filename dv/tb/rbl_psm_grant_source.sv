@@ -13,6 +13,12 @@ module rbl_psm_grant_source
     output logic [ TAG_W-1:0] o_tag
 );
 
+  // Random idle cycles before a record is offered, as a percentage of
+  // records and an upper bound
+  int unsigned gap_percent = 0;
+  int unsigned gap_max = 8;
+  int unsigned gap_left = 0;
+
   grant_t queue[$];
   grant_t accepted[$];
   longint accepted_cycle[$];
@@ -49,9 +55,10 @@ module rbl_psm_grant_source
       accepted_cycle.push_back(cycle);
       offering = 1'b0;
       ->record_accepted;
+      if (gap_percent > 0 && $urandom % 100 < gap_percent) gap_left = 1 + $urandom % gap_max;
     end
     if (!offering) begin
-      if (queue.size() > 0) begin
+      if (queue.size() > 0 && gap_left == 0) begin
         grant_t record;
         record = queue.pop_front();
         o_valid <= 1'b1;
@@ -63,6 +70,7 @@ module rbl_psm_grant_source
       end else begin
         o_valid <= 1'b0;
         o_forced <= 1'b0;
+        if (gap_left > 0) gap_left--;
       end
     end
   end

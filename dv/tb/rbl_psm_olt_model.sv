@@ -32,6 +32,8 @@ module rbl_psm_olt_model
   int unsigned ack_delay_min = 40;
   int unsigned ack_delay_max = 400;
   int unsigned ready_percent = 100;
+  int unsigned gap_percent = 0;
+  int unsigned gap_max = 8;
   int unsigned ignore_next[4];
 
   // State
@@ -45,6 +47,7 @@ module rbl_psm_olt_model
   event request_sent;
   event event_accepted;
   logic holding;
+  int unsigned gap_left = 0;
 
   initial begin
     o_olt_valid = 1'b0;
@@ -87,8 +90,12 @@ module rbl_psm_olt_model
       events_accepted++;
       ->event_accepted;
       holding = 1'b0;
+      if (gap_percent > 0 && $urandom % 100 < gap_percent) gap_left = 1 + $urandom % gap_max;
     end
-    if (!holding || (o_olt_valid && i_olt_ready)) begin
+    if (!holding && gap_left > 0) begin
+      o_olt_valid <= 1'b0;
+      gap_left--;
+    end else if (!holding) begin
       int pick;
       pick = -1;
       foreach (queue[i]) begin

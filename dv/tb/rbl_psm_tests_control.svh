@@ -896,6 +896,8 @@ task automatic test_soak();
   u_olt.ready_percent = 60 + $urandom % 41;
   u_olt.ack_delay_min = 20;
   u_olt.ack_delay_max = 3_000;
+  u_olt.gap_percent = 40;
+  u_grant.gap_percent = 40;
   olt_allow(3'b111);
   reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
   end_cycle = cyc + 12 * FRAME_CYCLES;

@@ -544,12 +544,20 @@ task automatic grant_train_source();
   end
 endtask
 
+// Backpressure on the request port, and now and then an OLT event that
+// changes nothing, so the event port sees traffic with gaps
+bit grant_train_busy_ports = 1'b0;
+
 task automatic grant_train_for(input longint cycles);
   longint stop_cycle;
   stop_cycle = cyc + cycles;
   while (cyc < stop_cycle) begin
     wait_cycles(2000 + $urandom % 4000);
     grant_status_check();
+    if (grant_train_busy_ports) begin
+      if ($urandom % 4 == 0) u_olt.ready_percent = 20 + $urandom % 81;
+      if ($urandom % 4 == 0) olt_allow(3'b001);
+    end
   end
 endtask
 
@@ -566,6 +574,10 @@ task automatic test_grant_train();
   olt_allow(3'b001);
   $display("grant train: TX up %0d down %0d cycles, warm-up %0d, guard %0d, gap %0d", up, down, grant_warmup(),
            grant_guard(), grant_gap());
+  u_grant.gap_percent = 30;
+  u_olt.gap_percent = 50;
+  u_olt.ready_percent = 20 + $urandom % 81;
+  grant_train_busy_ports = 1'b1;
 
   // doze, which comes back to doze-aware at every low-power timer, then full power
   grant_train_run = 1'b1;
@@ -579,8 +591,11 @@ task automatic test_grant_train();
     grant_train_for(FRAME_CYCLES);
   end
   grant_train_run = 1'b0;
+  grant_train_busy_ports = 1'b0;
+  u_olt.ready_percent = 100;
   grant_finish();
   metric("train_records_sent", $sformatf("%0d", grant_train_records));
+  metric("train_cycles", $sformatf("%0d", cyc));
 endtask
 
 // ---------------------------------------------------------------------------
