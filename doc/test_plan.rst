@@ -48,7 +48,10 @@ Wake decision in 6 cycles or fewer           Every cause at the ports (traffic, 
                                              operational state lost, forced wake, timed
                                              wake, timebase fault, software wake) to the
                                              first ``o_pwr_req`` change, worst per cause
-                                             (``ctl_wake_doze``, ``ctl_wake_sleep``)
+                                             (``ctl_wake_doze``, ``ctl_wake_sleep``), and
+                                             the stopped oscillator in asleep, listen,
+                                             watch-off and an arm transfer in all three
+                                             builds (``sleep_osc_stop_wake``)
 Every grant with lead at least the warm-up   Random grant trains in doze and full power,
 has the transmitter enabled by its start     reachable grants counted against the same
                                              lead rule and not served counted; must be 0
@@ -95,8 +98,9 @@ Sleep            Cyclic sleep in all three builds, watchful sleep over four inte
                  200 ms sleeps at ±150 ppm, the superframe count wrapping during a
                  sleep, the oscillator dying mid-sleep, sleep right after reset at
                  ±150 ppm, repeated sleeps with main-clock error, each domain's reset
-                 alone in mid-sleep and mid-arm, a short main reset, and the
-                 estimator's settling at the top level
+                 alone in mid-sleep and mid-arm, a short main reset, the
+                 estimator's settling at the top level, and the oscillator stopping
+                 in each receiver-off and listen state and during an arm transfer
 Estimator unit   Steps, acquisition, outliers and re-initialization, lock rules,
                  ratio load, wakes with main-clock error, wander over 52 sleeps
 Timebase core    The 200 ms sweep, superframe wrap, resets of either side, the
@@ -141,6 +145,8 @@ Grant queue full                                  ``grant_backpressure``
 Local time wrap                                   ``grant_time_wrap``
 Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
 Oscillator stop and restart                       ``sleep_osc_dies``
-Timed wake before entry (re-arm)                  ``ctl_review_late_ack``
+Oscillator stop in each sleep state and mid-arm   ``sleep_osc_stop_wake``
+Arm made after a late acknowledgment              ``ctl_review_late_ack``
+Sleep reset between arm and entry                 ``ctl_review_late_ack_sleep_reset``
 Outlier run re-initialization                     ``unit_estimator_outlier``
 ================================================  ==============================

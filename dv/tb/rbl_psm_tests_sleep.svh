@@ -213,6 +213,148 @@ task automatic sleep_wait_wake(input longint limit, input string what);
 endtask
 
 // ---------------------------------------------------------------------------
+// Stopped oscillator: the wake cause is the cycle in which the watchdog,
+// counting main cycles from the stamp of the last tick, reaches WDOG.THRESH
+
+longint osc_stop_watch_from = -1;
+longint osc_stop_first_rise = -1;
+longint osc_stop_first_move = -1;
+psm_state_e osc_stop_first_state = ST_ACTIVE_HELD;
+logic [NUM_DOMAINS-1:0] osc_stop_req_prev = '0;
+psm_state_e osc_stop_state_prev = ST_ACTIVE_HELD;
+
+// A change seen at an edge was made at the edge before it
+always @(posedge clk) begin
+  if (osc_stop_watch_from >= 0 && cyc - 1 >= osc_stop_watch_from) begin
+    if (osc_stop_first_rise < 0 && (pwr_req & ~osc_stop_req_prev) != 0) osc_stop_first_rise = cyc - 1;
+    if (osc_stop_first_move < 0 && state != osc_stop_state_prev) begin
+      osc_stop_first_move  = cyc - 1;
+      osc_stop_first_state = state;
+    end
+  end
+  osc_stop_req_prev   = pwr_req;
+  osc_stop_state_prev = state;
+end
+
+// Stop the oscillator after its next rising edge and measure the first rise
+// of o_pwr_req from the watchdog threshold. The stop lands on the falling
+// edge half a tick later, so the rising edge is the last tick. An edge lies
+// between main edges E and E + 1 and is stamped 2 to 3 cycles later, which
+// is edge E + 3.
+task automatic sleep_osc_stop_latency(input psm_state_e where, input string what, output int latency);
+  longint last_edge;
+  longint threshold_cycle;
+  longint deadline;
+  @(posedge sleep_clk);
+  last_edge = cyc;
+  u_osc.stop();
+  if (state != where) tb_fail($sformatf("%s: oscillator stopped in %s, not %s", what, state.name(), where.name()));
+  threshold_cycle = last_edge + 3 + longint'(RST_WDOG_THRESH);
+  osc_stop_first_rise = -1;
+  osc_stop_first_move = -1;
+  osc_stop_watch_from = last_edge;
+  deadline = threshold_cycle + 2_000;
+  wait_cycles(threshold_cycle - 64 - cyc);
+  while (osc_stop_first_rise < 0 && cyc < deadline) @(posedge clk);
+  osc_stop_watch_from = -1;
+  $display("%s: last tick edge in cycle %0d, watchdog threshold %0d, engine left %s at %0d for %s, first request rise at %0d",
+           what, last_edge, threshold_cycle, where.name(), osc_stop_first_move, osc_stop_first_state.name(),
+           osc_stop_first_rise);
+  if (osc_stop_first_rise < 0)
+    tb_fail($sformatf("%s: no power request rose within 2000 cycles of the watchdog threshold", what));
+  latency = int'(osc_stop_first_rise - threshold_cycle);
+  metric($sformatf("wake_latency_%s", what), $sformatf("%0d", latency));
+  if (osc_stop_first_move < 0) tb_fail($sformatf("%s: engine stayed in %s", what, where.name()));
+  if (osc_stop_first_move < threshold_cycle)
+    tb_fail($sformatf("%s: engine left %s %0d cycles before the watchdog threshold", what, where.name(),
+                      threshold_cycle - osc_stop_first_move));
+  if (osc_stop_first_state != ST_ACTIVE_HELD)
+    tb_fail($sformatf("%s: stopped oscillator moved the engine to %s", what, osc_stop_first_state.name()));
+  if (latency < 0 || latency > 6)
+    tb_fail($sformatf("%s: first power request %0d cycles after the watchdog threshold, the bound is 6", what,
+                      latency));
+endtask
+
+// Wake latency in cyclic sleep: timed wake, timebase fault, and the local and
+// forced causes with every domain off
+
+// The timebase fault leaves the estimator, oscillator-fault and phase figures
+// to the timekeeping tests
+function automatic void timebase_disturbed();
+  hint_tb_fault = XX;
+  rbl_psm_model_counter_unknown(model, CNT_OSC_FAULT);
+  rbl_psm_model_counter_unknown(model, CNT_EST_OUTLIER);
+  rbl_psm_model_irq_unknown(model, IRQ_OSC_FAULT);
+  rbl_psm_model_irq_unknown(model, IRQ_EST_REINIT);
+  rbl_psm_model_ratio_unknown(model);
+endfunction
+
+task automatic test_wake_sleep();
+  string causes[$];
+  causes = '{"timed_wake", "traffic", "forced", "timebase_reset", "timed_wake", "timebase_stop", "traffic"};
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'h0F);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+
+  foreach (causes[i]) begin
+    longint cause_cycle;
+    wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, {"asleep before ", causes[i]});
+    case (causes[i])
+      "timed_wake": begin
+        wait_state(ST_LISTEN, 4 * FRAME_CYCLES, "timed wake");
+        // the cause is the sleep-clock edge on which the core fired
+        cause_cycle = last_sleep_edge_cycle;
+        wait_rise(cause_cycle, "timed_wake", 0);
+      end
+      "traffic": begin
+        wait_pwr_settled(20_000);
+        @(posedge clk);
+        set_occ(0, 16'd200);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "traffic_asleep", 4);
+        wait_cycles(4);
+        clear_occ();
+      end
+      "forced": begin
+        logic [TAG_W-1:0] tag;
+        wait_pwr_settled(20_000);
+        tag = TAG_W'(grant_tag_next++);
+        @(negedge clk);
+        grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
+        @(posedge clk iff grant_valid === 1'b1);
+        cause_cycle = cyc - 1;
+        wait_rise(cause_cycle, "forced_asleep", 3);
+      end
+      "timebase_reset": begin
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b0;
+        @(posedge sleep_clk);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "timebase_sleep_reset", 0);
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b1;
+      end
+      "timebase_stop": begin
+        int latency;
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
+        sleep_osc_stop_latency(ST_ASLEEP, "timebase_stop", latency);
+        u_osc.restart();
+      end
+      default: ;
+    endcase
+    wait_pwr_settled(40_000);
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Tests
 
 // Enter cyclic or watchful sleep and wait for the first receiver-off state
@@ -696,6 +838,234 @@ task automatic test_sleep_est_settle(input real offset, input real step);
   if (failures != "") tb_fail(failures);
 endtask
 
+// Wake on a stopped oscillator in every place the watchdog can meet: asleep
+// and watch-off with every domain down, listen and watch-on after the relock
+// with the transmitter off, and watch-on while the next arm is crossing
+task automatic sleep_osc_restart();
+  u_osc.restart();
+  repeat (int'(RST_WDOG_RUN) + 2) @(posedge sleep_clk);
+endtask
+
+// In watch-on after the relock, hold the next arm back with a grant and
+// return the cycle in which its burst ends. The engine may arm only from
+// then on, because a queued grant or a burst in progress blocks the arm.
+task automatic sleep_watch_on_burst(input int t_listen, output longint burst_end);
+  logic [TAG_W-1:0] tag;
+  logic [TIME_W-1:0] start;
+  wait_state(ST_WATCH_ON, 40 * FRAME_CYCLES, "watch-on");
+  wait_sync(4 * FRAME_CYCLES);
+  tag = TAG_W'(grant_tag_next++);
+  start = local_time + TIME_W'(t_listen * FRAME_CYCLES + FRAME_CYCLES / 2);
+  grant_send(start, 17'd2_000, 1'b0, tag);
+  wait (signed'(local_time - (start + 32'd2_000)) >= 0);
+  burst_end = cyc;
+  check(state == ST_WATCH_ON, $sformatf("left watch-on for %s before the burst ended", state.name()));
+endtask
+
+task automatic test_sleep_osc_stop_wake();
+  int latency;
+  int worst;
+  longint burst_end;
+  real tick_cycles;
+  sleep_set_osc(-70.0, 0.0);
+  sleep_start(.t_lowpower(6), .t_listen(4), .t_sleep(6));
+  worst = 0;
+
+  // Asleep, every domain down
+  sleep_enter(MODE_CYCLIC, 8_000_000, "cyclic entry");
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_ASLEEP, "osc_stop_asleep", latency);
+  worst = latency > worst ? latency : worst;
+  sleep_osc_restart();
+
+  // Listen, receiver in sync and the transmitter off
+  wait_state(ST_LISTEN, 60 * FRAME_CYCLES, "listen after the restart");
+  wait_sync(4 * FRAME_CYCLES);
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_LISTEN, "osc_stop_listen", latency);
+  worst = latency > worst ? latency : worst;
+
+  // Watch-off, every domain down. CTRL.MODE is read in active-free, where
+  // the engine waits for the fault to clear and the lock to return.
+  reg_write(ADDR_T_LOWPOWER, 32'd1000);
+  reg_write(ADDR_T_LISTEN, 32'd2);
+  reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_WATCH));
+  sleep_osc_restart();
+  wait_state(ST_WATCH_OFF, 60 * FRAME_CYCLES, "watch-off after the restart");
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_WATCH_OFF, "osc_stop_watch_off", latency);
+  worst = latency > worst ? latency : worst;
+  sleep_osc_restart();
+
+  // The arm from watch-on: first check that it goes out when the burst ends,
+  // by the entry 1 to 3 ticks later, then stop the oscillator one edge into
+  // the transfer, before the core can complete it
+  tick_cycles = SLEEP_TICK_CYCLES / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
+  sleep_watch_on_burst(2, burst_end);
+  wait_state(ST_WATCH_OFF, 4 * FRAME_CYCLES, "watch-off after the burst");
+  @(negedge clk);
+  metric("arm_to_watch_off_cycles", $sformatf("%0d", sleep_entry_cycle - burst_end));
+  check(sleep_entry_cycle - burst_end >= longint'(tick_cycles) &&
+        sleep_entry_cycle - burst_end <= longint'(3.0 * tick_cycles) + 64,
+        $sformatf("watch-off %0d cycles after the burst end, the arm takes 2 to 3 ticks",
+                  sleep_entry_cycle - burst_end));
+  sleep_watch_on_burst(2, burst_end);
+  wait_cycles(16);
+  sleep_osc_stop_latency(ST_WATCH_ON, "osc_stop_arm_transfer", latency);
+  worst = latency > worst ? latency : worst;
+  metric("wake_latency_osc_stop_worst", $sformatf("%0d", worst));
+endtask
+
+// ---------------------------------------------------------------------------
+// Late acknowledgment of the sleep request
+
+// Sleep acknowledgments taken at the OLT port
+longint olt_sleep_ack_cycle = -1;
+int     olt_sleep_acks = 0;
+
+always @(posedge clk)
+  if (olt_valid === 1'b1 && olt_ready === 1'b1 && olt_event == OLT_ACK && olt_ack_type == REQ_SLEEP) begin
+    olt_sleep_ack_cycle = cyc;
+    olt_sleep_acks++;
+  end
+
+// From sleep-aware, wait for the next sleep acknowledgment at the port while
+// reading STATUS, and fail on an armed flag seen before it
+task automatic late_ack_wait(input int acks_before, input string what);
+  logic [31:0] status;
+  wait_deadline = cyc + 12 * FRAME_CYCLES;
+  wait_what = {what, ": sleep acknowledgment"};
+  while (olt_sleep_acks == acks_before) begin
+    sleep_read_status(status);
+    if (olt_sleep_acks == acks_before && status[11])
+      tb_fail($sformatf("%s: armed flag set in %s before the acknowledgment", what, state.name()));
+    wait_cycles(400);
+  end
+  wait_deadline = 0;
+endtask
+
+// The arm goes out once the acknowledgment acts, so the entry follows it by
+// the transfer (1 to 3 ticks), and the timed wake by the interval less its
+// lead, up to a tick late
+task automatic late_ack_check(input longint ack_cycle, input int frames, input string what);
+  logic [31:0] status;
+  longint entry;
+  longint expected;
+  real tick_cycles;
+  tick_cycles = SLEEP_TICK_CYCLES / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
+  wait_state(ST_ASLEEP, 4 * FRAME_CYCLES, {what, ": entry after the acknowledgment"});
+  @(negedge clk);
+  entry = sleep_entry_cycle;
+  sleep_read_status(status);
+  check(status[11], {what, ": asleep without the armed flag"});
+  metric({what, "_ack_to_entry_cycles"}, $sformatf("%0d", entry - ack_cycle));
+  check(entry - ack_cycle >= longint'(tick_cycles) && entry - ack_cycle <= longint'(3.0 * tick_cycles) + 64,
+        $sformatf("%s: entry %0d cycles after the acknowledgment, the arm takes 2 to 3 ticks", what,
+                  entry - ack_cycle));
+  sleep_wait_wake(longint'(frames + 2) * FRAME_CYCLES, {what, ": timed wake"});
+  check(state == ST_LISTEN, $sformatf("%s: timed wake went to %s", what, state.name()));
+  expected = ack_cycle + longint'(frames) * FRAME_CYCLES - longint'(sleep_wake_lead(frames));
+  metric({what, "_wake_after_point_cycles"}, $sformatf("%0d", sleep_wake_cycle - expected));
+  check(sleep_wake_cycle >= expected - 16 && sleep_wake_cycle <= expected + longint'(tick_cycles) + 32,
+        $sformatf("%s: timed wake %0d cycles from the point of an arm made at the acknowledgment", what,
+                  sleep_wake_cycle - expected));
+  sleep_wait_relock(4 * FRAME_CYCLES, {what, ": relock"});
+  sleep_check_interval(frames, what);
+  metric({what, "_phase_at_wake_cycles"}, $sformatf("%.1f", sleep_relock_error));
+endtask
+
+// Two unanswered sends and a retry interval of 2 frames put the acknowledgment
+// more than 3 frames after the aware entry, past the early-wake point that an
+// arm made at the entry would have had
+task automatic late_ack_start(output longint aware_cycle);
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(3), .retry_interval(2), .retry_limit(3));
+  sleep_model_frames();
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b111);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  u_olt.ignore_next[REQ_SLEEP] = 2;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
+  @(negedge clk);
+  aware_cycle = last_state_change_cycle;
+endtask
+
+task automatic test_review_late_ack();
+  longint aware_cycle;
+  longint ack_cycle;
+  int acks;
+  acks = olt_sleep_acks;
+  late_ack_start(aware_cycle);
+  late_ack_wait(acks, "late acknowledgment");
+  ack_cycle = olt_sleep_ack_cycle;
+  metric("aware_to_ack_cycles", $sformatf("%0d", ack_cycle - aware_cycle));
+  check(ack_cycle - aware_cycle > 3 * FRAME_CYCLES - longint'(sleep_wake_lead(3)),
+        "acknowledgment before the early-wake point of an arm made at the aware entry");
+  late_ack_check(ack_cycle, 3, "late_ack");
+
+  // The next interval is armed again from sleep-aware after listen
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "second entry");
+  sleep_one_interval(3, "late_ack_second");
+  set_occ(0, 16'd200);
+  wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  clear_occ();
+  wait_pwr_settled(40_000);
+  finish_control_test();
+endtask
+
+// The sleep domain resets after the late acknowledgment, while the arm is
+// crossing: no entry on the lost arm, a timebase wake, and a checked sleep on
+// the arm made once the core is back and the estimator has locked again
+task automatic test_review_late_ack_sleep_reset();
+  logic [31:0] data;
+  longint aware_cycle;
+  longint ack_cycle;
+  int acks;
+  int unsigned held_visits;
+  acks = olt_sleep_acks;
+  late_ack_start(aware_cycle);
+  late_ack_wait(acks, "late acknowledgment");
+  ack_cycle = olt_sleep_ack_cycle;
+
+  // 32 cycles after the acknowledgment the arm is out. The reset is applied
+  // just after the next sleep edge, so the core sees at most one edge of the
+  // transfer before it.
+  wait_cycles(32);
+  timebase_disturbed();
+  sleep_intervals = 0;
+  held_visits = state_visits[ST_ACTIVE_HELD];
+  @(posedge sleep_clk);
+  metric("ack_to_sleep_reset_cycles", $sformatf("%0d", cyc - ack_cycle));
+  #1 sleep_rst_n = 1'b0;
+  repeat (2) @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  wait_deadline = cyc + 200_000;
+  wait_what = "timebase wake after the sleep reset";
+  wait (state_visits[ST_ACTIVE_HELD] != held_visits);
+  wait_deadline = 0;
+  check(sleep_intervals == 0, "entered a receiver-off state on the arm lost to the sleep reset");
+  wait_cycles(64);
+  sleep_peek(ADDR_CAUSE, data);
+  check(data[2:0] == CAUSE_TIMEBASE, $sformatf("wake cause %0d after the sleep reset, expected timebase", data[2:0]));
+  sleep_read_status(data);
+  check(!data[11], "armed flag set after the sleep reset");
+
+  // The engine goes back to sleep-aware by itself once the lock returns
+  acks = olt_sleep_acks;
+  wait_state(ST_SLEEP_AWARE, 200 * FRAME_CYCLES, "sleep-aware after the sleep reset");
+  late_ack_wait(acks, "acknowledgment after the sleep reset");
+  late_ack_check(olt_sleep_ack_cycle, 3, "after_sleep_reset");
+  check(sleep_intervals == 1, "one receiver-off interval for the arm after the sleep reset");
+  set_occ(0, 16'd200);
+  wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  clear_occ();
+  wait_pwr_settled(40_000);
+  finish_control_test();
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -715,6 +1085,8 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_reset_main_short": test_sleep_reset_main(100);
     "sleep_est_settle_pos150": test_sleep_est_settle(150.0, -50.0);
     "sleep_est_settle_neg150": test_sleep_est_settle(-150.0, 50.0);
+    "sleep_osc_stop_wake": test_sleep_osc_stop_wake();
+    "ctl_review_late_ack_sleep_reset": test_review_late_ack_sleep_reset();
     default: known = 1'b0;
   endcase
 endtask
