@@ -1066,6 +1066,116 @@ task automatic test_review_late_ack_sleep_reset();
   finish_control_test();
 endtask
 
+// ---------------------------------------------------------------------------
+// Local time wrap, in the test build that starts the local time near it
+
+// Wait until the local time is a given number of cycles before its wrap
+task automatic sleep_wait_before_wrap(input longint cycles_before);
+  longint to_go;
+  to_go = (longint'(1) << 32) - longint'(local_time) - cycles_before;
+  if (to_go < 0) tb_fail($sformatf("local time 0x%08h is already within %0d cycles of its wrap", local_time,
+                                   cycles_before));
+  wait_cycles(to_go);
+endtask
+
+task automatic sleep_read_outliers(output logic [31:0] count);
+  sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_EST_OUTLIER), count);
+endtask
+
+// A cyclic sleep whose receiver-off interval spans the wrap, with the main
+// clock off while the receiver is. Then the phase at the wake, the ratio
+// after the wake correction (whose frame-grid fold spans the wrap) and a
+// second sleep armed after the wrap.
+task automatic test_sleep_time_wrap();
+  logic [31:0] data;
+  logic [31:0] outliers;
+  logic [31:0] entry_time;
+  logic [31:0] wake_time;
+  real ppm;
+  sleep_set_osc(-120.0, 0.5);
+  sleep_start(.t_lowpower(24), .default_lock(1'b1));
+  main_ppm_oos = 80.0;
+  sleep_wait_before_wrap(8 * FRAME_CYCLES);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_before_sleep", $sformatf("%.3f", ppm));
+  sleep_read_outliers(outliers);
+
+  sleep_enter(MODE_CYCLIC, 8 * FRAME_CYCLES, "cyclic entry before the wrap");
+  entry_time = local_time;
+  sleep_one_interval(24, "interval across the wrap");
+  wake_time = local_time;
+  $display("receiver off from local time 0x%08h to 0x%08h", entry_time, wake_time);
+  check(entry_time > 32'hF000_0000 && wake_time < 32'h1000_0000, "receiver-off interval spans the local time wrap");
+  metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+
+  // The wake correction lands about 106 cycles after the first in-sync strobe
+  wait_cycles(2_000);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_after_wake", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off after the wake across the wrap", ppm));
+  sleep_read_status(data);
+  check(data[9], "estimator lock kept over the wake across the wrap");
+
+  // A second interval, armed and anchored after the wrap
+  wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "cyclic entry after the wrap");
+  sleep_one_interval(24, "interval after the wrap");
+  metric("phase_at_second_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+  sleep_read_outliers(data);
+  check(data == outliers, $sformatf("%0d estimator outliers counted across the wrap", data - outliers));
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_EST_REINIT], "estimator re-initialized across the wrap");
+endtask
+
+// The estimator in sync across the wrap: the error of every frame from 16
+// before to 16 after it, no outlier, the lock kept, and the ratio within
+// 2 ppm of the truth on both sides
+task automatic test_sleep_est_time_wrap();
+  logic [31:0] data;
+  logic [31:0] outliers;
+  logic [31:0] time_prev;
+  real ppm;
+  int worst_before;
+  int worst_after;
+  int err;
+  bit wrapped;
+  sleep_set_osc(75.0, 0.0);
+  sleep_start(.t_lowpower(40), .default_lock(1'b1));
+  sleep_wait_before_wrap(16 * FRAME_CYCLES + FRAME_CYCLES / 2);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_before_wrap", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off before the wrap", ppm));
+  sleep_read_outliers(outliers);
+  worst_before = 0;
+  worst_after = 0;
+  wrapped = 1'b0;
+  time_prev = local_time;
+  for (int frame = 0; frame < 32; frame++) begin
+    wait_frame(64);
+    if (local_time < time_prev) wrapped = 1'b1;
+    time_prev = local_time;
+    sleep_peek(ADDR_EST_ERR, data);
+    err = $signed(data);
+    err = err < 0 ? -err : err;
+    if (!wrapped && err > worst_before) worst_before = err;
+    if (wrapped && err > worst_after) worst_after = err;
+    if (err > int'(RST_OUTLIER_THRESH))
+      tb_fail($sformatf("estimator error %0d cycles at local time 0x%08h, %s the wrap", $signed(data), local_time,
+                        wrapped ? "after" : "before"));
+  end
+  check(wrapped, "local time wrapped during the 32 frames");
+  metric("worst_error_before_wrap_cycles", $sformatf("%0d", worst_before));
+  metric("worst_error_after_wrap_cycles", $sformatf("%0d", worst_after));
+  sleep_read_outliers(data);
+  check(data == outliers, $sformatf("%0d estimator outliers counted across the wrap", data - outliers));
+  sleep_read_status(data);
+  check(data[9], "estimator lock kept across the wrap");
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_EST_REINIT], "estimator re-initialized across the wrap");
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_after_wrap", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off after the wrap", ppm));
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -1087,6 +1197,8 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_est_settle_neg150": test_sleep_est_settle(-150.0, 50.0);
     "sleep_osc_stop_wake": test_sleep_osc_stop_wake();
     "ctl_review_late_ack_sleep_reset": test_review_late_ack_sleep_reset();
+    "sleep_time_wrap": test_sleep_time_wrap();
+    "sleep_est_time_wrap": test_sleep_est_time_wrap();
     default: known = 1'b0;
   endcase
 endtask
