@@ -63,6 +63,15 @@ module rbl_psm_sleep_osc #(
     ->req_changed;
   endtask
 
+  // Power-up: the output stays low until a true time, and the first rising
+  // edge comes half a period after it. Call it before the first edge.
+  real start_ps = 0.0;
+
+  task automatic start_late(input real at_ps);
+    if (tick_count != 0) $error("sleep oscillator: late start asked after the first edge");
+    start_ps = at_ps;
+  endtask
+
   // Offset in ppm at a true time inside the current segment
   function automatic real ppm_at(input real time_ps);
     return seg_ppm + seg_wander * (time_ps - seg_start_ps) / PS_PER_S;
@@ -114,6 +123,14 @@ module rbl_psm_sleep_osc #(
         /* verilator lint_off ZERODLY */
         #(next_ps - $realtime);
         /* verilator lint_on ZERODLY */
+        if ($realtime < start_ps) begin
+          #(start_ps - $realtime);
+          seg_start_ps = $realtime;
+          seg_phase = edge_phase;
+          seg_count++;
+          ->seg_changed;
+          continue;
+        end
         edge_ps = next_ps;
         edge_phase = edge_phase + 0.5;
         if (edge_phase - $floor(edge_phase) < 0.25) begin
