@@ -99,8 +99,10 @@ Sleep            Cyclic sleep in all three builds, watchful sleep over four inte
                  sleep, the oscillator dying mid-sleep, sleep right after reset at
                  ±150 ppm, repeated sleeps with main-clock error, each domain's reset
                  alone in mid-sleep and mid-arm, a short main reset, the
-                 estimator's settling at the top level, and the oscillator stopping
-                 in each receiver-off and listen state and during an arm transfer
+                 estimator's settling at the top level, the oscillator stopping
+                 in each receiver-off and listen state and during an arm transfer,
+                 the oscillator starting long after the main reset, and, in the
+                 ``wrap`` build, a sleep and the estimator across the local time wrap
 Estimator unit   Steps, acquisition, outliers and re-initialization, lock rules,
                  ratio load, wakes with main-clock error, wander over 52 sleeps
 Timebase core    The 200 ms sweep, superframe wrap, resets of either side, the
@@ -142,7 +144,9 @@ Retry limit reached                               ``ctl_retry_exhausted``
 Supersede of a request in flight                  ``ctl_revoke_request``
 Every miss reason                                 ``grant_order``, ``grant_sync_loss``
 Grant queue full                                  ``grant_backpressure``
-Local time wrap                                   ``grant_time_wrap``
+Local time wrap                                   ``grant_time_wrap``, ``sleep_time_wrap``,
+                                                  ``sleep_est_time_wrap``
+Sleep oscillator starting after the main reset    ``sleep_late_osc_start``
 Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
 Oscillator stop and restart                       ``sleep_osc_dies``
 Oscillator stop in each sleep state and mid-arm   ``sleep_osc_stop_wake``

@@ -239,8 +239,9 @@ end
 // Stop the oscillator after its next rising edge and measure the first rise
 // of o_pwr_req from the watchdog threshold. The stop lands on the falling
 // edge half a tick later, so the rising edge is the last tick. An edge lies
-// between main edges E and E + 1 and is stamped 2 to 3 cycles later, which
-// is edge E + 3.
+// between main edges E and E + 1 and is stamped at edge E + 3, and the
+// counter restarts from 0 a cycle later, so it reaches WDOG.THRESH at edge
+// E + 4 + WDOG.THRESH.
 task automatic sleep_osc_stop_latency(input psm_state_e where, input string what, output int latency);
   longint last_edge;
   longint threshold_cycle;
@@ -249,7 +250,7 @@ task automatic sleep_osc_stop_latency(input psm_state_e where, input string what
   last_edge = cyc;
   u_osc.stop();
   if (state != where) tb_fail($sformatf("%s: oscillator stopped in %s, not %s", what, state.name(), where.name()));
-  threshold_cycle = last_edge + 3 + longint'(RST_WDOG_THRESH);
+  threshold_cycle = last_edge + 4 + longint'(RST_WDOG_THRESH);
   osc_stop_first_rise = -1;
   osc_stop_first_move = -1;
   osc_stop_watch_from = last_edge;
@@ -1176,6 +1177,88 @@ task automatic test_sleep_est_time_wrap();
   check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off after the wrap", ppm));
 endtask
 
+// ---------------------------------------------------------------------------
+// Power-up with the sleep oscillator starting late
+
+// The main domain comes up and syncs long before the oscillator's first edge,
+// with the sleep reset held until two edges after it. Nothing from the core
+// may be used before then: no fault, no lock, and cyclic sleep closed. After
+// it the block must link, lock and sleep with the phase in target.
+task automatic test_sleep_late_osc_start();
+  logic [31:0] data;
+  real    start_ps;
+  longint start_cycle;
+  longint release_cycle;
+  longint frames_at_start;
+  int unsigned aware_visits;
+  int unsigned oos_reads;
+
+  // The first edge would come 15 us into the run, so this goes first
+  start_ps = 1.5e9;
+  u_osc.start_late(start_ps);
+  u_osc.set_offset_ppm(-135.0);
+  u_osc.set_wander_ppm_per_s(0.8);
+  model_on = 1'b0;
+
+  // Main reset released at once, the sleep reset held
+  rst_n <= 1'b0;
+  sleep_rst_n = 1'b0;
+  u_framer.sfc0 = 64'($urandom) << 8;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_cycle = cyc;
+  u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
+  sleep_model_frames();
+  wait_sync(400_000);
+  reg_write(ADDR_T_HOLD, 32'd0);
+  reg_write(ADDR_T_AWARE, 32'd1);
+  reg_write(ADDR_T_LOWPOWER, 32'd40);
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+    reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'd600);
+  end
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b110);
+  restart_hold();
+  reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_CYCLIC));
+  aware_visits = state_visits[ST_SLEEP_AWARE];
+
+  // Until the oscillator starts, the main side runs alone
+  oos_reads = 0;
+  while ($realtime < start_ps - 20.0 * MAIN_PERIOD_PS * SLEEP_TICK_CYCLES / 10.0) begin
+    sleep_read_status(data);
+    check(!data[12], "timebase fault before the oscillator started");
+    check(!data[9], "estimator locked before the oscillator started");
+    check(!data[10] || rx_sync === 1'b1, "prediction valid before the oscillator started");
+    oos_reads++;
+    wait_cycles(FRAME_CYCLES / 4);
+  end
+  check(u_osc.tick_count == 0, "sleep clock edge before the late start");
+  check(state_visits[ST_SLEEP_AWARE] == aware_visits, "cyclic sleep opened before the oscillator started");
+  check(state == ST_ACTIVE_FREE, $sformatf("engine in %s before the oscillator started", state.name()));
+  check(&pwr_req === 1'b1, "power requests not all up before the oscillator started");
+  frames_at_start = u_framer.frames_sent;
+  metric("status_reads_before_start", $sformatf("%0d", oos_reads));
+
+  // First edges, then the sleep reset ends
+  @(posedge sleep_clk);
+  start_cycle = cyc;
+  @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  metric("first_edge_after_main_reset_us", $sformatf("%.1f", real'(start_cycle - release_cycle) / SLEEP_CYCLES_PER_US));
+
+  // Link, lock and a checked cyclic sleep
+  wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the late start");
+  metric("frames_from_start_to_entry", $sformatf("%0d", u_framer.frames_sent - frames_at_start));
+  sleep_one_interval(40, "first interval after the late start");
+  metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+  sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_OSC_FAULT), data);
+  check(data == 0, $sformatf("%0d oscillator faults counted for a late start", data));
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_OSC_FAULT], "oscillator fault interrupt for a late start");
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -1199,6 +1282,7 @@ task automatic run_sleep_test(input string name, output bit known);
     "ctl_review_late_ack_sleep_reset": test_review_late_ack_sleep_reset();
     "sleep_time_wrap": test_sleep_time_wrap();
     "sleep_est_time_wrap": test_sleep_est_time_wrap();
+    "sleep_late_osc_start": test_sleep_late_osc_start();
     default: known = 1'b0;
   endcase
 endtask
