@@ -276,6 +276,7 @@ task automatic sleep_osc_stop_latency(input psm_state_e where, input string what
                       latency));
 endtask
 
+// ---------------------------------------------------------------------------
 // Wake latency in cyclic sleep: timed wake, timebase fault, and the local and
 // forced causes with every domain off
 
