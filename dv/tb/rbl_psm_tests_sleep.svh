@@ -18,6 +18,15 @@ localparam real SLEEP_CYCLES_PER_US = 622.08;
 localparam real SLEEP_TICK_CYCLES = 18_984.375;
 localparam real SLEEP_HZ_NOMINAL = 32_768.0;
 
+// The armed flag rises on the 3rd or 4th tick after the request, so an entry
+// follows the request by more than 2 and at most 4 ticks
+localparam real SLEEP_ARM_TICKS_MIN = 2.0;
+localparam real SLEEP_ARM_TICKS_MAX = 4.0;
+
+// Stopped oscillator, from the cycle the watchdog reaches its threshold
+localparam int SLEEP_STOP_ENGINE_CYCLES = 2;
+localparam int SLEEP_STOP_REQUEST_CYCLES = 3;
+
 // ---------------------------------------------------------------------------
 // Drift model: the oscillator's law and the OLT frames
 
@@ -274,6 +283,12 @@ task automatic sleep_osc_stop_latency(input psm_state_e where, input string what
   if (latency < 0 || latency > 6)
     tb_fail($sformatf("%s: first power request %0d cycles after the watchdog threshold, the bound is 6", what,
                       latency));
+  if (osc_stop_first_move - threshold_cycle != SLEEP_STOP_ENGINE_CYCLES)
+    tb_fail($sformatf("%s: engine in active-held %0d cycles after the watchdog threshold, the specification gives %0d",
+                      what, osc_stop_first_move - threshold_cycle, SLEEP_STOP_ENGINE_CYCLES));
+  if (latency != SLEEP_STOP_REQUEST_CYCLES)
+    tb_fail($sformatf("%s: first power request %0d cycles after the watchdog threshold, the specification gives %0d",
+                      what, latency, SLEEP_STOP_REQUEST_CYCLES));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -900,16 +915,16 @@ task automatic test_sleep_osc_stop_wake();
   sleep_osc_restart();
 
   // The arm from watch-on: first check that it goes out when the burst ends,
-  // by the entry 1 to 3 ticks later, then stop the oscillator one edge into
+  // by the entry 2 to 4 ticks later, then stop the oscillator one edge into
   // the transfer, before the core can complete it
   tick_cycles = SLEEP_TICK_CYCLES / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
   sleep_watch_on_burst(2, burst_end);
   wait_state(ST_WATCH_OFF, 4 * FRAME_CYCLES, "watch-off after the burst");
   @(negedge clk);
   metric("arm_to_watch_off_cycles", $sformatf("%0d", sleep_entry_cycle - burst_end));
-  check(sleep_entry_cycle - burst_end >= longint'(tick_cycles) &&
-        sleep_entry_cycle - burst_end <= longint'(3.0 * tick_cycles) + 64,
-        $sformatf("watch-off %0d cycles after the burst end, the arm takes 2 to 3 ticks",
+  check(sleep_entry_cycle - burst_end >= longint'(SLEEP_ARM_TICKS_MIN * tick_cycles) &&
+        sleep_entry_cycle - burst_end <= longint'(SLEEP_ARM_TICKS_MAX * tick_cycles) + 64,
+        $sformatf("watch-off %0d cycles after the burst end, the arm takes 3 to 4 ticks",
                   sleep_entry_cycle - burst_end));
   sleep_watch_on_burst(2, burst_end);
   wait_cycles(16);
@@ -947,7 +962,7 @@ task automatic late_ack_wait(input int acks_before, input string what);
 endtask
 
 // The arm goes out once the acknowledgment acts, so the entry follows it by
-// the transfer (1 to 3 ticks), and the timed wake by the interval less its
+// the transfer (2 to 4 ticks), and the timed wake by the interval less its
 // lead, up to a tick late
 task automatic late_ack_check(input longint ack_cycle, input int frames, input string what);
   logic [31:0] status;
@@ -961,8 +976,9 @@ task automatic late_ack_check(input longint ack_cycle, input int frames, input s
   sleep_read_status(status);
   check(status[11], {what, ": asleep without the armed flag"});
   metric({what, "_ack_to_entry_cycles"}, $sformatf("%0d", entry - ack_cycle));
-  check(entry - ack_cycle >= longint'(tick_cycles) && entry - ack_cycle <= longint'(3.0 * tick_cycles) + 64,
-        $sformatf("%s: entry %0d cycles after the acknowledgment, the arm takes 2 to 3 ticks", what,
+  check(entry - ack_cycle >= longint'(SLEEP_ARM_TICKS_MIN * tick_cycles) &&
+        entry - ack_cycle <= longint'(SLEEP_ARM_TICKS_MAX * tick_cycles) + 64,
+        $sformatf("%s: entry %0d cycles after the acknowledgment, the arm takes 3 to 4 ticks", what,
                   entry - ack_cycle));
   sleep_wait_wake(longint'(frames + 2) * FRAME_CYCLES, {what, ": timed wake"});
   check(state == ST_LISTEN, $sformatf("%s: timed wake went to %s", what, state.name()));
