@@ -63,6 +63,7 @@ module rbl_psm_engine
   localparam int EV_TIMEBASE = 4;
 
   // Registers
+  logic first_cycle_r;
   psm_state_e state_r;
   psm_state_e state_nxt;
   logic [FRAMES_W-1:0] state_timer_r;
@@ -90,10 +91,15 @@ module rbl_psm_engine
     return (count == '0) || ((count == ONE_FRAME) && tick);
   endfunction
 
+  // The hold time register is in reset with us, so the state timer loads the
+  // hold time in the first cycle after reset rather than at the reset edge. The
+  // expiry check reads the hold time directly in that cycle.
+  logic [FRAMES_W-1:0] state_timer;
   logic state_timer_done;
   logic lowpower_timer_done;
 
-  assign state_timer_done = timer_done(state_timer_r, i_frame_tick);
+  assign state_timer = first_cycle_r ? i_cfg.t_hold : state_timer_r;
+  assign state_timer_done = timer_done(state_timer, i_frame_tick);
   assign lowpower_timer_done = timer_done(lowpower_timer_r, i_frame_tick);
 
   // Mode of the current state
@@ -347,7 +353,7 @@ module rbl_psm_engine
   // Timer loads
   always_comb begin
     state_timer_nxt = state_timer_r;
-    if (restart_hold || (state_nxt != state_r)) begin
+    if (first_cycle_r || restart_hold || (state_nxt != state_r)) begin
       case (state_nxt)
         ST_ACTIVE_HELD: state_timer_nxt = i_cfg.t_hold;
         ST_DOZE_AWARE, ST_SLEEP_AWARE, ST_WATCH_AWARE: state_timer_nxt = i_cfg.t_aware;
@@ -374,8 +380,9 @@ module rbl_psm_engine
   // State registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      first_cycle_r <= 1'b1;
       state_r <= ST_ACTIVE_HELD;
-      state_timer_r <= i_cfg.t_hold;
+      state_timer_r <= '0;
       lowpower_timer_r <= '0;
       send_valid_r <= 1'b0;
       send_type_r <= REQ_AWAKE;
@@ -386,6 +393,7 @@ module rbl_psm_engine
       ev_wake_r <= '0;
       ev_entry_r <= '0;
     end else begin
+      first_cycle_r <= 1'b0;
       state_r <= state_nxt;
       state_timer_r <= state_timer_nxt;
       lowpower_timer_r <= lowpower_timer_nxt;
@@ -471,6 +479,11 @@ module rbl_psm_engine
 
   state_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= ST_WATCH_ON);
+
+  // The hold timer starts in the first cycle after reset, and a strobe there
+  // would not count
+  hold_start_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_cycle_r |-> !i_frame_tick);
 
   state_step_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
