@@ -220,7 +220,8 @@ module rbl_psm_formal_negotiation
     end
   end
 
-  // Properties
+  // Properties, out of reset only, because the reset takes the offer off the
+  // port at once while the registered event pulses still show the cycle before
   logic check_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -228,7 +229,7 @@ module rbl_psm_formal_negotiation
   end
 
   always_comb begin
-    if (check_r) begin
+    if (check_r && i_rst_n) begin
       // An offer stays on the port, unchanged, until it is taken
       offer_held : assert (!held_r || (req_valid && (req_type == held_type_r)));
 
