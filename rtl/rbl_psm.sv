@@ -404,6 +404,9 @@ module rbl_psm
   end
 
   // Register block
+  logic pready;
+  logic pslverr;
+
   rbl_psm_regs #(
       .NUM_CLASSES(NUM_CLASSES),
       .NUM_DOMAINS(NUM_DOMAINS)
@@ -418,8 +421,8 @@ module rbl_psm
       .i_pstrb           (i_pstrb),
       .i_pprot           (i_pprot),
       .o_prdata          (o_prdata),
-      .o_pready          (o_pready),
-      .o_pslverr         (o_pslverr),
+      .o_pready          (pready),
+      .o_pslverr         (pslverr),
       .o_irq             (o_irq),
       .o_cfg             (cfg),
       .o_sw_wake         (sw_wake),
@@ -431,6 +434,294 @@ module rbl_psm
       .i_pwr_fault       (pwr_fault)
   );
 
-  assign o_state = state;
+  // An APB access in flight when the reset comes must not complete, so ready
+  // is taken low at once rather than at the first reset edge.
+  assign o_pready  = pready && i_rst_n;
+  assign o_pslverr = pslverr && i_rst_n;
+  assign o_state   = state;
+
+`ifndef SYNTHESIS
+  // Assertions
+
+  // Ports in reset
+  ready_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_olt_ready && !o_grant_ready && !o_pready);
+
+  req_idle_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_req_valid);
+
+  olt_ready_a :
+  assert property (@(posedge i_clk) o_olt_ready == i_rst_n);
+
+  // Crossings idle while either side is in reset
+  arm_idle_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |-> !u_timebase.arm_src_ready);
+
+  snapshot_idle_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |-> !u_timebase.snap_dst_valid);
+
+  arm_idle_in_sleep_reset_a :
+  assert property (@(posedge i_sleep_clk) !i_sleep_rst_n |-> !u_timebase.arm_dst_valid);
+
+  snapshot_idle_in_sleep_reset_a :
+  assert property (@(posedge i_sleep_clk) !i_sleep_rst_n |-> !u_timebase.snap_src_ready);
+
+  // Valid and payload held until ready
+  grant_held_m :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid && !o_grant_ready |=> i_grant_valid && $stable(
+      {i_grant_start, i_grant_size, i_grant_forced, i_grant_tag}
+  ));
+
+  olt_held_m :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_olt_valid && !o_olt_ready |=> i_olt_valid && $stable(
+      {i_olt_event, i_olt_mask, i_olt_ack_type}
+  ));
+
+  req_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req_type
+  ));
+
+  // Transmitter only with receiver sync. The request flop takes the sync
+  // that the input flop registered, so the port sync leads by two cycles.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_check_tx
+    if (kind_is_tx(DOMAIN_KIND[d])) begin : g_tx
+      tx_needs_sync_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pwr_req[d] |-> $past(
+          i_rx_sync, 2
+      ));
+    end
+  end
+
+  // Sleep-allow mask rebuilt from the OLT port: as accepted, as the engine
+  // sees it two cycles after the event, and one cycle older for its decision
+  logic [NUM_MODES-1:0] check_allow_r;
+  logic [NUM_MODES-1:0] check_allow_seen_r;
+  logic [NUM_MODES-1:0] check_allow_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_allow_r <= '0;
+      check_allow_seen_r <= '0;
+      check_allow_prev_r <= '0;
+    end else begin
+      if (i_olt_valid && o_olt_ready) begin
+        unique case (i_olt_event)
+          OLT_ALLOW_ON: check_allow_r <= i_olt_mask;
+          OLT_ALLOW_OFF, OLT_OS_LOST: check_allow_r <= '0;
+          OLT_ACK: ;
+        endcase
+      end
+      check_allow_seen_r <= check_allow_r;
+      check_allow_prev_r <= check_allow_seen_r;
+    end
+  end
+
+  // Traffic from the occupancy port, one input flop behind it
+  logic [NUM_CLASSES-1:0][OCC_W-1:0] check_occ_r;
+  logic check_traffic;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_occ_r <= '0;
+    end else begin
+      check_occ_r <= i_class_occ;
+    end
+  end
+
+  always_comb begin
+    check_traffic = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (check_occ_r[c] > cfg.class_thresh[c]) begin
+        check_traffic = 1'b1;
+      end
+      if (cfg.urgent_en && (int'(cfg.urgent_class) == c) && (check_occ_r[c] != '0)) begin
+        check_traffic = 1'b1;
+      end
+    end
+  end
+
+  // A record's forced-wake flag counts in the first cycle it is offered
+  logic check_offer_held_r;
+  logic check_first_forced;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_offer_held_r <= 1'b0;
+    end else begin
+      check_offer_held_r <= i_grant_valid && !o_grant_ready;
+    end
+  end
+
+  assign check_first_forced = i_grant_valid && i_grant_forced && !check_offer_held_r;
+
+  // Low-power states and their modes
+  logic check_cyclic;
+  logic check_watch;
+  logic check_lowpower;
+  logic check_off;
+  logic check_off_prev_r;
+  logic check_mode_allowed;
+
+  assign check_cyclic = (o_state == ST_ASLEEP) || (o_state == ST_LISTEN);
+  assign check_watch = (o_state == ST_WATCH_OFF) || (o_state == ST_WATCH_ON);
+  assign check_lowpower = (o_state == ST_DOZE) || check_cyclic || check_watch;
+  assign check_off = (o_state == ST_ASLEEP) || (o_state == ST_WATCH_OFF);
+  assign check_mode_allowed = check_cyclic ? check_allow_prev_r[MODE_CYCLIC]
+      : check_watch ? check_allow_prev_r[MODE_WATCH] : check_allow_prev_r[MODE_DOZE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_off_prev_r <= 1'b0;
+    end else begin
+      check_off_prev_r <= check_off;
+    end
+  end
+
+  // No sleep while disallowed or a wake cause is pending. Each cause is taken
+  // at the port as many cycles before the state as it has flops on the way,
+  // the state flop included: three for the mask and for traffic, two for the
+  // forced flag, one for the registers and the timebase fault.
+  sleep_allowed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_lowpower |-> check_mode_allowed);
+
+  sleep_no_cause_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_lowpower |-> $past(
+      cfg.ps_enable && !sw_wake
+  ) && !$past(
+      check_traffic, 2
+  ) && !$past(
+      check_first_forced, 2
+  ));
+
+  sleep_no_timebase_fault_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_cyclic || check_watch |-> !$past(
+      tb_fault
+  ));
+
+  // A record accepted as the engine decides still holds it awake.
+  off_entry_no_grant_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_off && !check_off_prev_r |-> !$past(
+      i_grant_valid && o_grant_ready
+  ));
+
+  // Every power request change ends acknowledged or timed out within the
+  // round-trip bound. The acknowledgment is seen at the port, two cycles
+  // before the sequencer sees it, and a timeout by its fault pulse one cycle
+  // after the last cycle in flight.
+  logic [NUM_DOMAINS-1:0] check_req_prev_r;
+  logic [NUM_DOMAINS-1:0] check_ack_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_req_prev_r <= '0;
+      check_ack_prev_r <= '0;
+    end else begin
+      check_req_prev_r <= o_pwr_req;
+      check_ack_prev_r <= i_pwr_ack;
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_check_pwr
+    logic changed;
+    logic landed;
+    logic open_r;
+    logic [PWR_BOUND_W-1:0] age_r;
+    logic [CYC_W-1:0] timeout_r;
+    logic [CYC_W-1:0] timeout_max;
+    logic [PWR_BOUND_W-1:0] limit;
+
+    assign changed = o_pwr_req[d] != check_req_prev_r[d];
+    assign landed = (i_pwr_ack[d] != check_ack_prev_r[d]) && (i_pwr_ack[d] == o_pwr_req[d]);
+    assign timeout_max = (cfg.timeout[d] > timeout_r) ? cfg.timeout[d] : timeout_r;
+    assign limit = pwr_round_trip_bound(timeout_max);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r <= 1'b0;
+        age_r <= '0;
+        timeout_r <= '0;
+      end else if (changed) begin
+        open_r <= !landed;
+        age_r <= PWR_BOUND_W'(1);
+        timeout_r <= cfg.timeout[d];
+      end else if (open_r) begin
+        open_r <= !landed && !pwr_fault[d];
+        age_r <= age_r + PWR_BOUND_W'(1);
+        timeout_r <= timeout_max;
+      end
+    end
+
+    pwr_bound_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_r && !changed && (age_r >= limit) |-> landed || pwr_fault[d]);
+  end
+
+  // Forced wake: active-held two cycles after the flag, through the input
+  // flop of the grant scheduler and the engine
+  forced_wake_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_first_forced |-> ##2 o_state == ST_ACTIVE_HELD);
+
+  // A request may move in the cycle the wake reaches the sequencer when the
+  // quiet cycles after reset are over, nothing is being taken down, and either
+  // no transition is in flight and some request differs from the full target,
+  // or the one in flight was started by the walk and now wants to turn back.
+  // Raising keeps the dependency order, so a reversal upward also needs every
+  // lower domain up or not wanted.
+  logic [2:0] check_since_reset_r;
+  logic [NUM_DOMAINS-1:0] check_wanted_full;
+  logic [NUM_DOMAINS-1:0] check_in_flight;
+  logic [NUM_DOMAINS-1:0] check_need;
+  logic [NUM_DOMAINS-1:0] check_lower_rising;
+  logic check_may_move;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_since_reset_r <= '0;
+    end else if (check_since_reset_r != '1) begin
+      check_since_reset_r <= check_since_reset_r + 3'd1;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      check_wanted_full[d]  = kind_is_tx(DOMAIN_KIND[d]) ? rx_sync_r : 1'b1;
+      check_lower_rising[d] = 1'b0;
+      for (int lower = 0; lower < d; lower++) begin
+        if (!o_pwr_req[lower] && check_wanted_full[lower]) begin
+          check_lower_rising[d] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign check_in_flight = u_sequencer.open_r;
+  assign check_need = o_pwr_req ^ check_wanted_full;
+  assign check_may_move = (check_since_reset_r >= 3'd4) && (u_sequencer.reopen == '0)
+      && ((check_in_flight & ~u_sequencer.driven_r) == '0) && ($countones(
+      check_in_flight
+  ) <= 1) && (((check_in_flight == '0) && (check_need != '0)) ||
+              ((check_in_flight & check_need & ~(check_lower_rising & check_wanted_full)) != '0));
+
+  // A power request moves within three cycles of the flag when one may move.
+  forced_wake_request_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_first_forced ##2 check_may_move |=> (o_pwr_req != $past(
+      o_pwr_req
+  )) || ($past(
+      o_pwr_req
+  ) != $past(
+      o_pwr_req, 2
+  )) || ($past(
+      o_pwr_req, 2
+  ) != $past(
+      o_pwr_req, 3
+  )));
+`endif
 
 endmodule
