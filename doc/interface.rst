@@ -78,7 +78,7 @@ Requests to the PLOAM engine
 ===============  ===  =====  ==============================================
 Port             Dir  Width  Description
 ===============  ===  =====  ==============================================
-``o_req_valid``  out  1      Request offered
+``o_req_valid``  out  1      Request offered, low in reset
 ``i_req_ready``  in   1      PLOAM engine takes it
 ``o_req_type``   out  2      0 awake, 1 doze, 2 sleep (cyclic), 3 watch
 ===============  ===  =====  ==============================================

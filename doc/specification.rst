@@ -379,7 +379,8 @@ counted, it interrupts, and the engine is told its type. A matching
 acknowledgment records the type as the last acknowledged request. That record is
 cleared whenever the engine hands over a new request.
 
-A request offered on the port cannot be withdrawn. If it is replaced, dropped
+A request offered on the port cannot be withdrawn, except by the main reset,
+which takes it off the port at once. If it is replaced, dropped
 by operational-state loss, or superseded while on the port, it is still sent
 and then forgotten, so its later acknowledgment counts as mismatched. A
 supersede wins over a retry interval that expires in the same cycle, and
