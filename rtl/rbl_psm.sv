@@ -466,7 +466,7 @@ module rbl_psm
   snapshot_idle_in_sleep_reset_a :
   assert property (@(posedge i_sleep_clk) !i_sleep_rst_n |-> !u_timebase.snap_src_ready);
 
-  // Valid and payload held until ready
+  // Valid and payload held until ready, assumed of the grant and OLT sources
   grant_held_m :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid && !o_grant_ready |=> i_grant_valid && $stable(
