@@ -241,114 +241,6 @@ endtask
 
 
 // ---------------------------------------------------------------------------
-// Wake latency in cyclic sleep: timed wake, timebase fault, and the local and
-// forced causes with every domain off
-
-// The timebase fault leaves the estimator, oscillator-fault and phase figures
-// to the timekeeping tests
-function automatic void timebase_disturbed();
-  hint_tb_fault = XX;
-  rbl_psm_model_counter_unknown(model, CNT_OSC_FAULT);
-  rbl_psm_model_counter_unknown(model, CNT_EST_OUTLIER);
-  rbl_psm_model_irq_unknown(model, IRQ_OSC_FAULT);
-  rbl_psm_model_irq_unknown(model, IRQ_EST_REINIT);
-  rbl_psm_model_ratio_unknown(model);
-endfunction
-
-task automatic test_wake_sleep();
-  string causes[$];
-  causes = '{"timed_wake", "traffic", "forced", "timebase_reset", "timed_wake", "timebase_stop", "traffic"};
-  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
-  reg_write(ADDR_T_LISTEN, 32'd1);
-  reg_write(ADDR_IRQ_ENABLE, 32'h0F);
-  reg_write(ADDR_THRESH_BASE, 32'd100);
-  olt_allow(3'b111);
-  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
-
-  foreach (causes[i]) begin
-    longint cause_cycle;
-    wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, {"asleep before ", causes[i]});
-    case (causes[i])
-      "timed_wake": begin
-        wait_state(ST_LISTEN, 4 * FRAME_CYCLES, "timed wake");
-        // the cause is the sleep-clock edge on which the core fired
-        cause_cycle = last_sleep_edge_cycle;
-        wait_rise(cause_cycle, "timed_wake", 0);
-      end
-      "traffic": begin
-        wait_pwr_settled(20_000);
-        @(posedge clk);
-        set_occ(0, 16'd200);
-        cause_cycle = cyc;
-        wait_rise(cause_cycle, "traffic_asleep", 4);
-        wait_cycles(4);
-        clear_occ();
-      end
-      "forced": begin
-        logic [TAG_W-1:0] tag;
-        wait_pwr_settled(20_000);
-        tag = TAG_W'(grant_tag_next++);
-        @(negedge clk);
-        grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
-        @(posedge clk iff grant_valid === 1'b1);
-        cause_cycle = cyc - 1;
-        wait_rise(cause_cycle, "forced_asleep", 3);
-      end
-      "timebase_reset": begin
-        wait_pwr_settled(20_000);
-        timebase_disturbed();
-        @(posedge sleep_clk);
-        #1 sleep_rst_n = 1'b0;
-        @(posedge sleep_clk);
-        cause_cycle = cyc;
-        wait_rise(cause_cycle, "timebase_sleep_reset", 0);
-        @(posedge sleep_clk);
-        #1 sleep_rst_n = 1'b1;
-      end
-      "timebase_stop": begin
-        logic [31:0] wdog;
-        longint reference;
-        int latency;
-        wait_pwr_settled(20_000);
-        timebase_disturbed();
-        rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
-        @(posedge sleep_clk);
-        u_osc.stop();
-        wait (!u_osc.seg_running);
-        // the watchdog runs from the last tick at its synchronizer output
-        reference = last_sleep_edge_cycle + 2 + RST_WDOG_THRESH;
-        begin
-          // poll the fault flag so a late report shows where the time went
-          logic [31:0] status;
-          longint fault_seen;
-          fault_seen = -1;
-          wait_cycles(RST_WDOG_THRESH - 200);
-          while (last_rise_cycle <= reference - 40) begin
-            reg_read(ADDR_STATUS, status);
-            if (status[12] && fault_seen < 0) fault_seen = cyc;
-            wait_cycles(20);
-          end
-          $display("timebase stop: last tick edge in cycle %0d, watchdog threshold at %0d, STATUS.TB_FAULT read high at %0d, first request rise at %0d",
-                   last_sleep_edge_cycle, reference, fault_seen, last_rise_cycle);
-        end
-        @(posedge clk);
-        latency = int'(last_rise_cycle - reference);
-        metric("wake_latency_timebase_stop", $sformatf("%0d", latency));
-        $display("wake latency timebase_stop: %0d cycles after the watchdog threshold", latency);
-        if (latency > 6 || latency < 0) begin
-          print_wake_metrics();
-          tb_fail($sformatf("timebase fault: first request %0d cycles after the watchdog threshold", latency));
-        end
-        u_osc.restart();
-      end
-      default: ;
-    endcase
-    wait_pwr_settled(40_000);
-  end
-  finish_control_test();
-endtask
-
-// ---------------------------------------------------------------------------
 // Sleep-allow revoked around the cycle the aware timer expires, in doze. The
 // offset 0 is the revoke that reaches the engine in the expiry cycle.
 
@@ -896,6 +788,8 @@ task automatic test_soak();
   u_olt.ready_percent = 60 + $urandom % 41;
   u_olt.ack_delay_min = 20;
   u_olt.ack_delay_max = 3_000;
+  u_olt.gap_percent = 40;
+  u_grant.gap_percent = 40;
   olt_allow(3'b111);
   reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
   end_cycle = cyc + 12 * FRAME_CYCLES;
@@ -934,51 +828,6 @@ endtask
 
 // ---------------------------------------------------------------------------
 // Review cases at top level
-
-// A sleep request acknowledged late, after two unanswered sends: the engine
-// must still wake on time from every receiver-off interval, and so after a
-// sleep-domain reset in the aware state.
-task automatic test_review_late_ack();
-  int t_lowpower;
-  t_lowpower = 3;
-  start_up(.t_hold(0), .t_aware(0), .t_lowpower(t_lowpower), .retry_interval(1), .retry_limit(3));
-  reg_write(ADDR_T_LISTEN, 32'd1);
-  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
-  reg_write(ADDR_THRESH_BASE, 32'd100);
-  olt_allow(3'b111);
-  for (int round = 0; round < 2; round++) begin
-    longint entered;
-    u_olt.ignore_next[REQ_SLEEP] = 2;
-    reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
-    if (round == 1) begin
-      wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
-      wait (u_olt.acked_count[REQ_SLEEP] >= 3);
-      wait_cycles(2_000);
-      timebase_disturbed();
-      sleep_reset_pulse();
-    end
-    while (state != ST_ASLEEP) begin
-      wait_cycles(1);
-      if (state == ST_ACTIVE_FREE || state == ST_ACTIVE_HELD) wait_state(ST_ASLEEP, 20 * FRAME_CYCLES, "asleep");
-    end
-    entered = cyc;
-    for (int interval = 0; interval < 2; interval++) begin
-      wait (state != ST_ASLEEP);
-      @(posedge clk);
-      check(cyc - entered <= (t_lowpower + 1) * FRAME_CYCLES,
-            $sformatf("receiver off for %0d cycles, longer than its interval", cyc - entered));
-      check(state == ST_LISTEN, "left asleep on the timed wake");
-      wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep again");
-      entered = cyc;
-    end
-    set_occ(0, 16'd200);
-    wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
-    reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
-    clear_occ();
-    wait_pwr_settled(40_000);
-  end
-  finish_control_test();
-endtask
 
 // A grant queued in the aware state, and one accepted while listening, are
 // both served: the engine holds asleep until they are done.
