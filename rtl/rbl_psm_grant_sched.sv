@@ -58,7 +58,7 @@ module rbl_psm_grant_sched
 
   // Offsets of the local time at reset, matching the register reset values
   localparam logic [OFFSET_W-1:0] RST_TURN_ON_OFFSET = OFFSET_W'(RST_GUARD) + OFFSET_W'(RST_WARMUP);
-  localparam logic [OFFSET_W-1:0] RST_GAP_OFFSET = OFFSET_W'(RST_GAP) + OFFSET_W'(2);
+  localparam logic [OFFSET_W-1:0] RST_GAP_OFFSET = OFFSET_W'(RST_GAP);
 
   typedef struct packed {
     logic [TIME_W-1:0] start;
@@ -93,27 +93,26 @@ module rbl_psm_grant_sched
 
   // Configuration offsets
   logic [OFFSET_W-1:0] turn_on_offset_r;
-  logic [OFFSET_W-1:0] window_offset_r;
   logic [OFFSET_W-1:0] gap_offset_r;
   logic [OFFSET_W-1:0] gap_window_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_on_offset_r <= RST_TURN_ON_OFFSET;
-      window_offset_r <= RST_TURN_ON_OFFSET + OFFSET_W'(2);
       gap_offset_r <= RST_GAP_OFFSET;
       gap_window_offset_r <= RST_GAP_OFFSET + RST_TURN_ON_OFFSET;
     end else begin
       turn_on_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup);
-      window_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup) + OFFSET_W'(2);
-      gap_offset_r <= OFFSET_W'(i_cfg.gap) + OFFSET_W'(2);
+      gap_offset_r <= OFFSET_W'(i_cfg.gap);
       gap_window_offset_r <= gap_offset_r + turn_on_offset_r;
     end
   end
 
   // Each register below holds the local time of the current cycle plus a
-  // fixed offset. That holds only because the local time is 0 in the first
-  // cycle after reset and counts up by one, which the assertions check.
+  // fixed offset. That holds only because the local time starts at a known
+  // value after reset and counts up by one, which the assertions check. The
+  // window and gap limits take the local time plus 2 from time_after_next_r,
+  // so their offsets carry no constant.
   logic [TIME_W-1:0] time_next_r;
   logic [TIME_W-1:0] time_after_next_r;
   logic [TIME_W-1:0] lead_limit_r;
@@ -134,9 +133,9 @@ module rbl_psm_grant_sched
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
       lead_limit_r <= i_local_time + TIME_W'(i_cfg.warmup);
-      window_limit_r <= i_local_time + TIME_W'(window_offset_r);
-      gap_limit_r <= i_local_time + TIME_W'(gap_offset_r);
-      gap_window_limit_r <= i_local_time + TIME_W'(gap_window_offset_r);
+      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_r);
+      gap_limit_r <= time_after_next_r + TIME_W'(gap_offset_r);
+      gap_window_limit_r <= time_after_next_r + TIME_W'(gap_window_offset_r);
     end
   end
 
@@ -210,6 +209,7 @@ module rbl_psm_grant_sched
   logic check_before_previous;
   logic check_before_queued;
   logic check_order;
+  logic [TIME_W-1:0] start_age;
   logic check_past;
   logic check_lead;
   logic check_miss;
@@ -228,7 +228,11 @@ module rbl_psm_grant_sched
   assign check_before_previous = previous_live_r && time_before(check_start_r, previous_end_r);
   assign check_before_queued = queued_live_r && time_before(check_start_r, queued_end_r);
   assign check_order = check_before_previous || check_before_queued;
-  assign check_past = time_before(check_start_r, i_local_time);
+  // The local time minus the start, taken from time_next_r rather than from the
+  // local time port, which is far away and heavily loaded. time_next_r plus
+  // the complement of the start is that difference without a carry in.
+  assign start_age = time_next_r + ~check_start_r;
+  assign check_past = !start_age[TIME_W-1] && (start_age != '0);
   assign check_lead = time_before(check_start_r, lead_limit_r) && !check_tx_ready_r;
   assign check_miss = check_order || check_past || check_lead;
   assign check_live = check_valid_r && !check_miss;
@@ -249,8 +253,7 @@ module rbl_psm_grant_sched
   assign check_due_next = !time_before(time_after_next_r, check_start_r);
   assign check_window = !time_before(window_limit_r, check_start_r);
   assign check_near = !time_before(gap_window_limit_r, check_start_r);
-  assign check_end_after = (check_start_r == i_local_time) ? (check_size_r > SIZE_W'(1))
-      : (check_size_r != '0);
+  assign check_end_after = (start_age == '0) ? (check_size_r > SIZE_W'(1)) : (check_size_r != '0);
 
   assign check_record = '{
           start: check_start_r,

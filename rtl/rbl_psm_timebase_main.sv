@@ -84,6 +84,8 @@ module rbl_psm_timebase_main
   localparam int DIFF_W = PHASE_W + 1;
   localparam int SFC_CHUNK = 17;
   localparam int SFC_CHUNKS = SFC_W / SFC_CHUNK;
+  localparam int SFC_LOW_W = 32;
+  localparam logic [SFC_LOW_W-1:0] SFC_LOW_BEFORE_FULL = {{(SFC_LOW_W - 1) {1'b1}}, 1'b0};
 
   localparam logic [PHASE_W-1:0] FRAME_LAST = PHASE_W'(FRAME_CYCLES - 1);
   localparam logic [PHASE_W-1:0] FRAME_LEN = PHASE_W'(FRAME_CYCLES);
@@ -572,6 +574,8 @@ module rbl_psm_timebase_main
   logic [TICK_W-1:0] snap_tick_r;
   logic [SFC_W-1:0] snap_sfc_r;
   logic [SFC_W-1:0] snap_sfc_inc_r;
+  logic [SFC_LOW_W-1:0] snap_sfc_low_inc_r;
+  logic snap_sfc_carry_r;
   logic [PHASE_W-1:0] snap_phase_r;
   logic snap_diff_valid_r;
   logic [TIME_W-1:0] snap_stamp_r;
@@ -624,8 +628,15 @@ module rbl_psm_timebase_main
       snap_stamp_r <= match_last ? stamp_time_r : prev_time_r;
     end
 
+    // The SFC plus one in two steps, low 32 bits first. It is read at the
+    // wrap, at least three cycles after snap_sfc_r loads.
+    snap_sfc_low_inc_r <= snap_sfc_r[SFC_LOW_W-1:0] + 1'b1;
+    snap_sfc_carry_r <= &snap_sfc_r[SFC_LOW_W-1:0];
+    snap_sfc_inc_r <= {
+      snap_sfc_r[SFC_W-1:SFC_LOW_W] + (SFC_W - SFC_LOW_W)'(snap_sfc_carry_r), snap_sfc_low_inc_r
+    };
+
     // Cycles since the tick, and the phase plus the fixed lead
-    snap_sfc_inc_r <= snap_sfc_r + 1'b1;
     snap_diff_r <= time_r - snap_stamp_r;
     snap_base_r <= DIFF_W'(snap_phase_r) + DIFF_W'(unsigned'(SNAP_LEAD));
 
@@ -646,6 +657,7 @@ module rbl_psm_timebase_main
   // strobes at once or skips the next natural strobe, so every frame gets
   // exactly one strobe.
   logic ft_last_r;
+  logic ft_low_full_r;
   logic skip_r;
   logic track_r;
   logic frame_tick_r;
@@ -669,7 +681,13 @@ module rbl_psm_timebase_main
   logic record;
 
   assign ft_next = ft_last_r ? '0 : ft_count_r + 1'b1;
-  assign ft_sfc_next = ft_last_r ? ft_sfc_r + 1'b1 : ft_sfc_r;
+
+  // The SFC steps in two parts. The upper bits take their carry from a
+  // registered flag of the low 32 bits, so no stage carries through 51 bits.
+  assign ft_sfc_next = ft_last_r ? {
+    ft_sfc_r[SFC_W-1:SFC_LOW_W] + (SFC_W - SFC_LOW_W)'(ft_low_full_r),
+    ft_sfc_r[SFC_LOW_W-1:0] + 1'b1
+  } : ft_sfc_r;
 
   assign sync_load = i_frame_sync && i_rx_sync;
   assign snap_load = load_r && !ft_locked_r && anchored_r && !sync_load;
@@ -706,6 +724,7 @@ module rbl_psm_timebase_main
     if (!i_rst_n) begin
       ft_count_r <= '0;
       ft_sfc_r <= '0;
+      ft_low_full_r <= 1'b0;
       ft_last_r <= 1'b0;
       ft_locked_r <= 1'b0;
       skip_r <= 1'b0;
@@ -718,7 +737,12 @@ module rbl_psm_timebase_main
       phase_err_r <= '0;
     end else begin
       ft_count_r <= ft_load ? load_count : ft_next;
-      ft_sfc_r <= ft_load ? load_sfc : ft_sfc_next;
+      ft_sfc_r   <= ft_load ? load_sfc : ft_sfc_next;
+      if (ft_load) begin
+        ft_low_full_r <= &load_sfc[SFC_LOW_W-1:0];
+      end else if (ft_last_r) begin
+        ft_low_full_r <= ft_sfc_r[SFC_LOW_W-1:0] == SFC_LOW_BEFORE_FULL;
+      end
       ft_last_r <= (ft_load ? load_count : ft_next) == FRAME_LAST;
       skip_r <= (skip_r && !ft_nat && !(ft_load && ft_fwd)) || (ft_load && ft_bwd);
       frame_tick_r <= strobe;
@@ -805,6 +829,14 @@ module rbl_psm_timebase_main
 
   a_frame_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_count_r < FRAME_LEN);
+
+  a_snap_sfc_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      snap_wrap_r |-> snap_sfc_inc_r == snap_sfc_r + 1'b1);
+
+  a_sfc_low_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ft_low_full_r == &ft_sfc_r[SFC_LOW_W-1:0]);
 
   // Nothing from the core acts before our flag is up
   a_tick_after_up :
