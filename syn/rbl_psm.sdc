@@ -28,6 +28,11 @@ set_input_delay -min 50 -clock main_clk $main_inputs
 set_input_delay -max 400 -clock sleep_clk [get_ports i_sleep_rst_n]
 set_input_delay -min 50 -clock sleep_clk [get_ports i_sleep_rst_n]
 
+# Both resets reach thousands of flops through one unbuffered net until
+# placement repairs it, so their paths are cut here and given back to timing
+# from clock tree synthesis on. Only data pins are timed before placement.
+set_false_path -from [get_ports {i_rst_n i_sleep_rst_n}]
+
 # Outputs, registered on the main clock except the ready outputs, which also
 # follow the main reset
 set_output_delay -max 400 -clock main_clk [all_outputs]
