@@ -35,3 +35,28 @@ ASAP7_SLOW_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7,$(shell \
 	$(MAKE) -s -f $(FLOW_HOME)/platforms/asap7/config.mk -f tools/print.mk \
 	print-WC_NLDM_LIB_FILES 2>/dev/null))
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(OUT)/synth $(ASAP7_SLOW_LIBS)
+
+# Layout of the default build: synthesis from the flow's variables, the stock
+# flow on the router, then the sign-off table. The flow's own synthesis step is
+# marked old (-o), so make takes our netlist as it is.
+PNR_CORES ?= 4
+PNR_WORK = $(abspath $(OUT)/pnr)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/rbl_psm/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+	OPENROAD_EXE=$(shell command -v $(LAYPNR)) PNR_TOOL=laypnr GATESYN=$(GATESYN) \
+	SYNTH_GATESYN_TCL=$(abspath tools/pnr_synth.tcl) SYNTH_GATESYN_STAGES=$(PNR_WORK)/stages
+
+.PHONY: pnr pnr-layout pnr-report
+pnr:
+	rm -rf $(PNR_WORK)
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) -f $(abspath tools/pnr_synth.mk) rbl-synth
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-layout:
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+
+pnr-report:
+	set -o pipefail; python3 syn/pnr_report.py $(PNR_WORK) | tee $(PNR_WORK)/signoff.txt
