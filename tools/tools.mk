@@ -60,3 +60,51 @@ pnr-layout:
 
 pnr-report:
 	set -o pipefail; python3 syn/pnr_report.py $(PNR_WORK) | tee $(PNR_WORK)/signoff.txt
+
+# Equivalence of the routed netlist with the RTL. The checker refuses inputs in
+# its working folder, so they go one folder below it.
+EQUIV_DIR = $(abspath $(OUT)/equiv)
+
+.PHONY: equiv
+equiv:
+	rm -rf $(EQUIV_DIR)
+	mkdir -p $(EQUIV_DIR)/in
+	$(GATESYN) ref --top rbl_psm --ignore-assertions -o $(EQUIV_DIR)/in/ref.v \
+	  --findings $(EQUIV_DIR)/in/ref.findings -F rtl/rbl_psm.f
+	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/net.v
+	cp -r $(PNR_WORK)/stages $(EQUIV_DIR)/in/stages
+	{ cat tools/equiv.yaml; echo "liberty_files: [$$(echo $(ASAP7_SLOW_LIBS) | sed 's/ /, /g')]"; } \
+	  > $(EQUIV_DIR)/job.yaml
+	cd $(EQUIV_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  grep Verdict run.log; exit $$status
+
+# Gate-level runs of the synthesized and the routed netlist with the kit's cell
+# models, no delays and every register unknown at the start: the reset check
+# and one top-level test of the default build
+GATE_DIR = $(OUT)/gatesim
+GATE_TEST ?= ctl_doze_cycle
+GATE_SEED ?= 1
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM = $(POPPY) sim -nospecify --timescale 1ps/1fs rtl/rbl_psm_pkg.sv \
+	$(addprefix -v ,$(ASAP7_CELL_MODELS)) $(GATE_DIR)/$(1)/rbl_psm_netlist.v \
+	dv/gate/rbl_psm_netlist_shell.sv --cache $(GATE_DIR)/$(1)/cache
+
+define GATE_RUNS
+	mkdir -p $(GATE_DIR)/$(1)
+	sed -E 's/^module rbl_psm ?\(/module rbl_psm_netlist (/' $(2) > $(GATE_DIR)/$(1)/rbl_psm_netlist.v
+	$(call GATE_SIM,$(1)) dv/gate/rbl_psm_reset_x_tb.sv --top rbl_psm_reset_x_tb --seed 1 \
+	  > $(GATE_DIR)/$(1)/reset_x.log 2>&1; \
+	  status=$$?; grep '^RESULT' $(GATE_DIR)/$(1)/reset_x.log | sed 's/^/$(1): /'; \
+	  [ $$status = 0 ] && grep -q '^RESULT PASS' $(GATE_DIR)/$(1)/reset_x.log
+	$(call GATE_SIM,$(1)) -F dv/tb/rbl_psm_tb.f $(TB_C_SOURCES) --top rbl_psm_tb \
+	  -GGRANT_DEPTH=16 -GNUM_CLASSES=8 -GNUM_DOMAINS=6 -GFRAC_WIDTH=32 -GBUILD=1 \
+	  --seed $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(GATE_DIR)/$(1)/$(GATE_TEST).log 2>&1; \
+	  status=$$?; grep '^RESULT' $(GATE_DIR)/$(1)/$(GATE_TEST).log | sed 's/^/$(1): /'; \
+	  [ $$status = 0 ] && grep -q '^RESULT PASS $(GATE_TEST)' $(GATE_DIR)/$(1)/$(GATE_TEST).log
+endef
+
+.PHONY: gatesim
+gatesim:
+	$(call GATE_RUNS,synth,$(PNR_RESULTS)/1_2_yosys.v)
+	$(call GATE_RUNS,routed,$(PNR_RESULTS)/6_final.v)
