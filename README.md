@@ -65,7 +65,13 @@ make lint     # Verilator -Wall and slang on the three builds
 make elab     # synthesis design check: no latch, loop, undriven or multiply driven net
 make test     # register header check, unit and top-level tests of the three builds
 make synth    # synthesis of the default build at the ASAP7 slow corner
+make pnr      # release: synthesis, layout at both corners and the sign-off table
+make equiv    # release: routed netlist against the RTL
+make gatesim  # release: reset check and ctl_doze_cycle on both netlists
 ```
+
+`make pnr`, `make equiv` and `make gatesim` run outside CI, in that order,
+because the last two read the netlists of `make pnr`.
 
 `make test` is the test command. `make test SIM=verilator` runs the same
 suite in Verilator, and `ONLY=<regex>` selects runs. The team's tools and
