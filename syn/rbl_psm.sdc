@@ -33,8 +33,8 @@ set_input_delay -min 50 -clock sleep_clk [get_ports i_sleep_rst_n]
 # from clock tree synthesis on. Only data pins are timed before placement.
 set_false_path -from [get_ports {i_rst_n i_sleep_rst_n}]
 
-# Outputs, registered on the main clock except the ready outputs, which also
-# follow the main reset
+# Outputs, registered on the main clock. Some ready and valid outputs also pass
+# one gate on the main reset, so they are low in the first reset cycle.
 set_output_delay -max 400 -clock main_clk [all_outputs]
 set_output_delay -min -50 -clock main_clk [all_outputs]
 
