@@ -11,7 +11,7 @@ set_clock_uncertainty 40 [get_clocks sleep_clk]
 # Crossings. Every path between the clocks goes through a bit synchronizer, the
 # Gray tick synchronizer or a handshake whose payload is held while requested.
 # Into the main clock we allow one main period, so the Gray bits arrive within
-# one capture of each other. Into the sleep clock a payload is sampled two
+# one capture of each other. Into the sleep clock a payload is sampled three
 # sleep cycles after it was set, so half a sleep period is ample.
 set_max_delay $main_period -from [get_clocks sleep_clk] -to [get_clocks main_clk]
 set_max_delay [expr {$sleep_period / 2}] -from [get_clocks main_clk] -to [get_clocks sleep_clk]
