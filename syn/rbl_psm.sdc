@@ -11,7 +11,7 @@ set_clock_uncertainty 40 [get_clocks sleep_clk]
 # Crossings. Every path between the clocks goes through a bit synchronizer, the
 # Gray tick synchronizer or a handshake whose payload is held while requested.
 # Into the main clock we allow one main period, so the Gray bits arrive within
-# one capture of each other. Into the sleep clock a payload is sampled two
+# one capture of each other. Into the sleep clock a payload is sampled three
 # sleep cycles after it was set, so half a sleep period is ample.
 set_max_delay $main_period -from [get_clocks sleep_clk] -to [get_clocks main_clk]
 set_max_delay [expr {$sleep_period / 2}] -from [get_clocks main_clk] -to [get_clocks sleep_clk]
@@ -28,8 +28,13 @@ set_input_delay -min 50 -clock main_clk $main_inputs
 set_input_delay -max 400 -clock sleep_clk [get_ports i_sleep_rst_n]
 set_input_delay -min 50 -clock sleep_clk [get_ports i_sleep_rst_n]
 
-# Outputs, registered on the main clock except the ready outputs, which also
-# follow the main reset
+# Both resets reach thousands of flops through one unbuffered net until
+# placement repairs it, so their paths are cut here and given back to timing
+# from clock tree synthesis on. Only data pins are timed before placement.
+set_false_path -from [get_ports {i_rst_n i_sleep_rst_n}]
+
+# Outputs, registered on the main clock. Some ready and valid outputs also pass
+# one gate on the main reset, so they are low in the first reset cycle.
 set_output_delay -max 400 -clock main_clk [all_outputs]
 set_output_delay -min -50 -clock main_clk [all_outputs]
 
