@@ -16,6 +16,9 @@ close $list
 read_rtl -top rbl_psm -ignore_assertions {*}$sources
 link_design rbl_psm
 read_sdc syn/rbl_psm.sdc
+# Aim synthesis at 90% of the period. The last 10% stays out of area recovery,
+# so routing keeps that margin; the clock in the constraints is unchanged.
+set_layout_estimate -figures {aim 0.9}
 synthesize
 report_results
 puts "worst setup slack main_clk: [worst_slack -max]"
