@@ -26,6 +26,21 @@ foreach corner $::env(CORNERS) {
       puts $out [format "slack %s %s %s worst %.2f tns %.2f failing %d" \
         $corner $clock $check $worst $tns [llength $failing]]
 
+      # Endpoints within a tenth of the period, and the worst path between registers
+      if { $check eq "setup" } {
+        set margin [expr { 0.1 * [get_property [get_clocks $clock] period] }]
+        set near [clock_paths $corner $clock max -group_path_count 1000000 -slack_max $margin]
+        set internal [find_timing_paths -corner $corner -path_delay max -from [all_registers] \
+          -to [get_clocks $clock] -group_path_count 1 -sort_by_slack]
+        if { [llength $internal] == 0 } {
+          set internal_worst none
+        } else {
+          set internal_worst [format "%.2f" [get_property [lindex $internal 0] slack]]
+        }
+        puts $out [format "margin %s %s near %d registers %s" $corner $clock [llength $near] \
+          $internal_worst]
+      }
+
       foreach path [clock_paths $corner $clock $delay -group_path_count $worst_paths] {
         puts $out [format "path %s %s %s %.2f %s %s" $corner $clock $check \
           [get_property $path slack] \
