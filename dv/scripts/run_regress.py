@@ -45,6 +45,18 @@ def read_list(path, only):
     return runs
 
 
+def read_reasons(path):
+    reasons = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, why = line.partition(" ")
+                    reasons[key] = why.strip()
+    return reasons
+
+
 def fill(template, **values):
     return template.format(**values)
 
@@ -57,14 +69,21 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="")
+    parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
+    parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test> <reason>")
     args = parser.parse_args()
 
     compile_cmd = os.environ["SIM_COMPILE"]
     run_cmd = os.environ["SIM_RUN"]
     runs = read_list(args.list, args.only)
+    skipped = read_reasons(args.skip)
+    for build, test, seed in runs:
+        if f"{build}.{test}" in skipped:
+            print(f"SKIP {build}.{test}.{seed} {skipped[f'{build}.{test}']}")
+    runs = [run for run in runs if f"{run[0]}.{run[1]}" not in skipped]
     if not runs:
         print("no runs selected")
-        return 1
+        return 0 if args.allow_empty else 1
 
     os.makedirs(args.out, exist_ok=True)
     targets = sorted({(bench_of(test), build) for build, test, _ in runs})
@@ -100,7 +119,7 @@ def main():
         if (bench, build) in failed_builds:
             return name, False, "build failed", 0.0, []
         cmd = fill(run_cmd, bench=bench, work=work, test=test, seed=seed,
-                   params=params_of(bench, build))
+                   params=params_of(bench, build), name=name)
         start = time.time()
         log_path = os.path.join(args.out, f"{name}.log")
         try:
@@ -121,14 +140,7 @@ def main():
             return name, False, reason, elapsed, metrics
         return name, True, "", elapsed, metrics
 
-    known = {}
-    if args.known and os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    key, _, why = line.partition(" ")
-                    known[key] = why.strip()
+    known = read_reasons(args.known)
 
     results = []
     known_failures = 0
