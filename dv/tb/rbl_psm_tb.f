@@ -6,4 +6,6 @@ rbl_psm_olt_model.sv
 rbl_psm_framer_model.sv
 rbl_psm_apb_master.sv
 rbl_psm_grant_source.sv
+rbl_psm_cover.sv
+rbl_psm_cover_estimator.sv
 rbl_psm_tb.sv
