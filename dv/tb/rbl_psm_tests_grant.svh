@@ -65,8 +65,8 @@ localparam int GRANT_STEP_CYCLES = 6;
 
 chandle gm;
 int gm_in[GM_IN_WORDS];
-logic [NUM_DOMAINS-1:0] gm_ack_d1 = '0;
-logic [NUM_DOMAINS-1:0] gm_ack_d2 = '0;
+logic [NUM_DOMAINS-1:0] gm_up_d1 = '0;
+logic [NUM_DOMAINS-1:0] gm_up_d2 = '0;
 logic [NUM_DOMAINS-1:0] gm_req_prev = '0;
 psm_state_e gm_state_prev = ST_ACTIVE_HELD;
 
@@ -114,8 +114,10 @@ always @(posedge clk) begin
     gm_accept_tag = grant_tag;
   end
 
-  // the transmitter as the scheduler sees it: every TX request high with its
-  // acknowledgment through a two-flop synchronizer
+  // The transmitter as the scheduler must see it: every TX request high and
+  // the acknowledgment of its latest rising leg through the synchronizer. A
+  // domain still finishing a power-down after a reversal keeps its old high
+  // acknowledgment, so we take the PMU's true state rather than the port.
   gm_in[GM_IN_RST_N] = int'(rst_n);
   gm_in[GM_IN_LOCAL_TIME] = int'(local_time);
   gm_in[GM_IN_ACCEPT] = int'(grant_valid === 1'b1 && grant_ready === 1'b1);
@@ -123,8 +125,8 @@ always @(posedge clk) begin
   gm_in[GM_IN_SIZE] = int'(grant_size);
   gm_in[GM_IN_TAG] = int'(grant_tag);
   gm_in[GM_IN_READY] = int'(grant_ready === 1'b1);
-  gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_ack_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
-  gm_in[GM_IN_TX_PORT] = int'((pwr_req & pwr_ack & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_up_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_PORT] = int'((pwr_req & u_pmu.up_mask() & GRANT_TX_MASK) === GRANT_TX_MASK);
   gm_in[GM_IN_TX_REQ] = $countones(tx_req);
   gm_in[GM_IN_STATE] = int'(state);
   gm_in[GM_IN_RX_SYNC] = int'(rx_sync === 1'b1);
@@ -141,8 +143,8 @@ always @(posedge clk) begin
     tb_fail({"grant model: ", rbl_psm_grant_model_message(gm)});
   end
 
-  gm_ack_d2 = gm_ack_d1;
-  gm_ack_d1 = pwr_ack;
+  gm_up_d2 = gm_up_d1;
+  gm_up_d1 = u_pmu.up_mask();
   gm_req_prev = tx_req | (pwr_req & ~GRANT_TX_MASK);
   gm_state_prev = state;
 end
@@ -442,6 +444,38 @@ task automatic grant_train_wait_source();
   while (grant_train_run && !u_grant.quiet()) grant_pause(16);
 endtask
 
+bit grant_train_wrap_aim = 1'b0;
+
+// One batch at the local time wrap: a burst across it, an overlapping
+// record that is out of order across it, and a record whose turn-on time
+// lies before the wrap and its start after it
+task automatic grant_train_at_wrap(inout logic [TIME_W-1:0] next_start, inout logic [TIME_W-1:0] last_start,
+                                   inout int last_size);
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] after;
+  int size;
+  int after_size;
+  int lead;
+  size = 200 + int'($urandom % (grant_warmup() / 2));
+  start = 32'd0 - 32'(size / 2);
+  if (signed'(start - next_start) < 0) begin
+    $display("grant wrap: the train passed the wrap before its batch, next start 0x%08h", next_start);
+    return;
+  end
+  after = start + 32'(size) + 32'd1 + 32'($urandom % (grant_warmup() / 2));
+  after_size = 1 + int'($urandom % 3000);
+  lead = grant_warmup() + grant_guard() + int'($urandom % 2000);
+  if (signed'(start - local_time) > lead) grant_wait_time(start - 32'(lead));
+  grant_send(start, SIZE_W'(size), 1'b0, grant_new_tag());
+  grant_send(start + 32'(size / 4), 17'd100, 1'b0, grant_new_tag());
+  grant_send(after, SIZE_W'(after_size), 1'b0, grant_new_tag());
+  grant_train_records += 3;
+  last_start = after;
+  last_size = after_size;
+  next_start = after + 32'(after_size);
+  grant_train_wait_source();
+endtask
+
 // Records in start order with random gaps, leads and sizes; now and then a
 // batch that queues up, a record that lands while the transmitter powers
 // down, an overlapping record or one already past
@@ -478,6 +512,12 @@ task automatic grant_train_source();
       end
     end
 
+    if (grant_train_wrap_aim && signed'(32'd0 - next_start) < 200_000) begin
+      grant_train_at_wrap(next_start, last_start, last_size);
+      grant_train_wrap_aim = 1'b0;
+      continue;
+    end
+
     batch = ($urandom % 8 == 0) ? 2 + int'($urandom % (GRANT_DEPTH + 2)) : 1;
     lead = grant_pick_lead();
     start = next_start + 32'(grant_pick_gap());
@@ -504,12 +544,20 @@ task automatic grant_train_source();
   end
 endtask
 
+// Backpressure on the request port, and now and then an OLT event that
+// changes nothing, so the event port sees traffic with gaps
+bit grant_train_busy_ports = 1'b0;
+
 task automatic grant_train_for(input longint cycles);
   longint stop_cycle;
   stop_cycle = cyc + cycles;
   while (cyc < stop_cycle) begin
     wait_cycles(2000 + $urandom % 4000);
     grant_status_check();
+    if (grant_train_busy_ports) begin
+      if ($urandom % 4 == 0) u_olt.ready_percent = 20 + $urandom % 81;
+      if ($urandom % 4 == 0) olt_allow(3'b001);
+    end
   end
 endtask
 
@@ -526,6 +574,10 @@ task automatic test_grant_train();
   olt_allow(3'b001);
   $display("grant train: TX up %0d down %0d cycles, warm-up %0d, guard %0d, gap %0d", up, down, grant_warmup(),
            grant_guard(), grant_gap());
+  u_grant.gap_percent = 30;
+  u_olt.gap_percent = 50;
+  u_olt.ready_percent = 20 + $urandom % 81;
+  grant_train_busy_ports = 1'b1;
 
   // doze, which comes back to doze-aware at every low-power timer, then full power
   grant_train_run = 1'b1;
@@ -539,8 +591,11 @@ task automatic test_grant_train();
     grant_train_for(FRAME_CYCLES);
   end
   grant_train_run = 1'b0;
+  grant_train_busy_ports = 1'b0;
+  u_olt.ready_percent = 100;
   grant_finish();
   metric("train_records_sent", $sformatf("%0d", grant_train_records));
+  metric("train_cycles", $sformatf("%0d", cyc));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1025,46 +1080,242 @@ task automatic test_grant_tx_reversal();
 endtask
 
 // ---------------------------------------------------------------------------
-// Local time wrap
+// Transmitter ready across a reversal. In doze the TX domains walk down after
+// a burst; a grant or a wake in mid power-down reverses them, and the old high
+// acknowledgment must not count as ready until the new rising leg is back.
+
+function automatic logic [NUM_DOMAINS-1:0] grant_tx_up();
+  return u_pmu.up_mask() & GRANT_TX_MASK;
+endfunction
+
+function automatic int grant_tx_down_total();
+  int total = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) if (DOMAIN_KIND[d] == DK_TX) total += int'(u_pmu.down_cycles[d]);
+  return total;
+endfunction
+
+// A served burst in doze, then the cycle its TX request falls
+task automatic grant_burst_then_fall(input string what, output longint fall_cycle);
+  logic [TAG_W-1:0] tag;
+  longint fall_before;
+  fall_before = gm_tx_fall_cycle;
+  tag = grant_new_tag();
+  grant_send_lead(grant_warmup() + grant_guard() + 100, 500, tag);
+  grant_expect_outcome(tag, GM_SERVED, {what, ": burst before the power-down"});
+  grant_limit(20_000, {what, ": TX request falling after the burst"});
+  wait (gm_tx_fall_cycle > fall_before && gm_tx_fall_cycle > gm_accept_cycle);
+  grant_unlimit();
+  fall_cycle = gm_tx_fall_cycle;
+endtask
+
+// Wait for a record's start and sample the PMU's true TX state there; the
+// record must come out as the specification gives it, and a served record
+// must have every TX domain up from its start to its end.
+task automatic grant_judge_start(input logic [TAG_W-1:0] tag, input int outcome, input string what);
+  longint start_cycle;
+  longint end_cycle;
+  logic [NUM_DOMAINS-1:0] up_at_start;
+  bit down_in_burst;
+  grant_wait_accept(tag);
+  start_cycle = gm_accept_cycle + rbl_psm_grant_model_lead(gm, int'(tag));
+  end_cycle = start_cycle + 1000;
+  wait_cycles(start_cycle - cyc);
+  @(negedge clk);
+  up_at_start = grant_tx_up();
+  down_in_burst = 1'b0;
+  while (cyc < end_cycle) begin
+    @(negedge clk);
+    if (grant_tx_up() != GRANT_TX_MASK && rx_sync === 1'b1) down_in_burst = 1'b1;
+  end
+  grant_expect_outcome(tag, outcome, what);
+  if (outcome == GM_SERVED) begin
+    check(up_at_start == GRANT_TX_MASK, $sformatf("%s: served with TX domains %b of %b up at its start", what,
+                                                  up_at_start, GRANT_TX_MASK));
+    check(!down_in_burst, $sformatf("%s: served with a TX domain not up during the burst", what));
+  end
+endtask
+
+task automatic test_grant_tx_ready_reversal();
+  int warmup;
+  int guard;
+  int down;
+  int down_total;
+  int points[$];
+  int reversals;
+  logic [TAG_W-1:0] tag;
+  longint fall_cycle;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(80), .gap(1000));
+  grant_tx_times(2_000, 3_000);
+  grant_configure(64, 1000);
+  warmup = grant_warmup();
+  guard = grant_guard();
+  down = 3_000;
+  down_total = grant_tx_down_total();
+  metric("warmup", $sformatf("%0d", warmup));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 100_000, "doze");
+
+  // Points in the walk down, measured from the first TX request falling. In
+  // the maximum build the later points fall in the second TX domain's
+  // power-down.
+  points = '{40, down / 2, down - 300};
+  if (grant_tx_domains() > 1) points = '{40, down / 2, down + 200, down + down / 2, down_total - 300};
+  reversals = 0;
+
+  // A grant whose lead is the warm-up, or the warm-up and half the guard,
+  // reverses the walk; it must be served with the transmitter really up.
+  foreach (points[i]) begin
+    string what;
+    int lead;
+    what = $sformatf("grant reversal %0d cycles into the power-down", points[i]);
+    grant_burst_then_fall(what, fall_cycle);
+    wait_cycles(fall_cycle + points[i] - cyc);
+    @(negedge clk);
+    check(grant_tx_up() != GRANT_TX_MASK && !u_pmu.idle(), {what, ": stimulus: a TX domain is powering down"});
+    lead = i % 2 == 0 ? warmup : warmup + guard / 2;
+    tag = grant_new_tag();
+    grant_send_lead(lead, 1000, tag);
+    grant_expect_lead(tag, lead);
+    grant_judge_start(tag, GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 100_000, {what, ": walk down after the grant"});
+  end
+
+  // A software wake reverses the walk; a grant with a short lead right after
+  // the reversal finds the transmitter not acknowledged, because the domain
+  // still has to finish its power-down and rise again.
+  foreach (points[i]) begin
+    string what;
+    longint rise_before;
+    int lead;
+    what = $sformatf("wake reversal %0d cycles into the power-down", points[i]);
+    grant_burst_then_fall(what, fall_cycle);
+    wait_cycles(fall_cycle + points[i] - 3 - cyc);
+    rise_before = gm_tx_rise_cycle;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0, 1'b1));
+    grant_limit(32, {what, ": TX request reversal after the wake"});
+    wait (gm_tx_rise_cycle > rise_before);
+    grant_unlimit();
+    reversals++;
+    lead = 200;
+    @(negedge clk);
+    check(grant_tx_up() != GRANT_TX_MASK && !u_pmu.idle(), {what, ": stimulus: a TX domain still powering down"});
+    tag = grant_new_tag();
+    grant_send_lead(lead, 500, tag);
+    grant_expect_lead(tag, lead);
+    check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: TX domain still down at acceptance"});
+    grant_judge_start(tag, MISS_LEAD, what);
+    grant_drain();
+    wait_state(ST_DOZE, 4 * FRAME_CYCLES, {what, ": back to doze"});
+    grant_wait_tx(1'b0, 100_000, {what, ": walk down in doze"});
+  end
+  metric("wake_reversals", $sformatf("%0d", reversals));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Local time wrap: a random train whose records straddle the wrap, in doze
+// and at full power. Only the wrap build starts the local time close enough
+// to its wrap for a run to reach it.
+
+int grant_wrap_across = 0;
+int grant_wrap_turn_on_before = 0;
+int grant_wrap_accept_before = 0;
+logic [TAG_W-1:0] grant_wrap_tags[$];
+
+// Classify each accepted record against the wrap by its distance from the
+// acceptance. A record accepted after the wrap is 2^32 cycles away from the
+// next one and falls in no class.
+always @(posedge clk) begin
+  if (rst_n && grant_valid === 1'b1 && grant_ready === 1'b1) begin
+    longint to_wrap;
+    longint lead;
+    longint turn_on;
+    to_wrap = (64'd1 << 32) - longint'(local_time);
+    lead = longint'(signed'(grant_start - local_time));
+    turn_on = lead - grant_guard() - grant_warmup();
+    if (lead > 0) begin
+      if (lead >= to_wrap) grant_wrap_accept_before++;
+      if (lead < to_wrap && lead + longint'(grant_size) > to_wrap) begin
+        grant_wrap_across++;
+        grant_wrap_tags.push_back(grant_tag);
+      end
+      if (turn_on > 0 && turn_on < to_wrap && lead >= to_wrap) begin
+        grant_wrap_turn_on_before++;
+        grant_wrap_tags.push_back(grant_tag);
+      end
+    end
+  end
+end
 
 task automatic test_grant_time_wrap();
-  logic [TAG_W-1:0] tag[3];
-  // Straight out of reset the local time is near zero: records from before
-  // the wrap are past, and a turn-on time falls below zero. The registers
-  // still hold their reset values here.
+  longint to_wrap;
+  logic [TAG_W-1:0] tag[2];
+  int served;
+  int up;
+  int down;
+  to_wrap = (64'd1 << 32) - longint'(LOCAL_TIME_START);
+  if (to_wrap > 30_000_000)
+    tb_fail($sformatf("the local time starts at 0x%08h, %0d cycles before its wrap: run this test in the wrap build",
+                      LOCAL_TIME_START, to_wrap));
+  max_cycles = to_wrap + 10_000_000;
+
+  // Straight out of reset: records half the range ahead and just behind are past
   boot();
   grant_limit(64, "grant port ready after reset");
   wait (grant_ready === 1'b1);
   grant_unlimit();
-  for (int i = 0; i < 3; i++) tag[i] = grant_new_tag();
+  for (int i = 0; i < 2; i++) tag[i] = grant_new_tag();
   @(negedge clk);
-  grant_send(32'h8000_0010, 17'd100, 1'b0, tag[0]);
-  grant_send(32'hFFFF_FF00, 17'd100, 1'b0, tag[1]);
-  grant_send(local_time + 32'(grant_warmup() + 20), 17'd20_000, 1'b0, tag[2]);
+  grant_send(local_time + 32'h8000_0010, 17'd100, 1'b0, tag[0]);
+  grant_send(local_time - 32'd256, 17'd100, 1'b0, tag[1]);
   grant_expect_outcome(tag[0], MISS_PAST, "start half the time range ahead");
-  grant_expect_outcome(tag[1], MISS_PAST, "start just before the wrap");
+  grant_expect_outcome(tag[1], MISS_PAST, "start just behind the local time");
   wait_sync(400_000);
-  grant_wait_time(32'(grant_warmup() + 2000));
-  grant_status_check();
-  grant_wait_time(32'(grant_warmup() + 10_000));
-  grant_status_check();
   grant_drain();
 
-`ifdef RBL_PSM_TB_LOCAL_TIME_PRESET
-  grant_configure(64, 2000);
-  `RBL_PSM_TB_LOCAL_TIME_PRESET(32'hFFFF_FFFF - 32'd400_000)
-  grant_full_power();
+  up = 1000 + int'($urandom % 2000);
+  down = 500 + int'($urandom % 1000);
+  reg_write(ADDR_T_HOLD, 32'd1);
+  reg_write(ADDR_T_AWARE, 32'd1);
+  reg_write(ADDR_T_LOWPOWER, 32'd3);
+  grant_tx_times(up, down);
+  grant_configure(64, 200 + int'($urandom % 3000));
+  restart_hold();
+  olt_allow(3'b001);
+  $display("grant wrap: TX up %0d down %0d cycles, warm-up %0d, guard %0d, gap %0d", up, down, grant_warmup(),
+           grant_guard(), grant_gap());
+
+  // The train starts half a million cycles before the wrap and aims one
+  // batch at it: a burst across the wrap, an overlapping record, and a record
+  // whose turn-on time lies before the wrap and its start after it.
+  grant_wait_time(32'd0 - 32'd500_000);
+  metric("cycles_to_train", $sformatf("%0d", cyc));
+  grant_train_wrap_aim = 1'b1;
   grant_train_run = 1'b1;
   fork
     grant_train_source();
   join_none
-  grant_train_for(800_000);
+  for (int round = 0; round < 3; round++) begin
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    grant_train_for(3 * FRAME_CYCLES);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    grant_train_for(FRAME_CYCLES);
+  end
   grant_train_run = 1'b0;
-  check(local_time < 32'h8000_0000, "the grant train crossed the wrap");
-`else
-  grant_check_later(1'b0, "the local time cannot be brought near its wrap, so no grant train crossed it");
-`endif
+  check(local_time < 32'h8000_0000 && local_expect >= (64'd1 << 32), "stimulus: the train crossed the wrap");
   grant_finish();
+
+  served = 0;
+  foreach (grant_wrap_tags[i]) if (rbl_psm_grant_model_outcome(gm, int'(grant_wrap_tags[i])) == GM_SERVED) served++;
+  metric("records_across_wrap", $sformatf("%0d", grant_wrap_across));
+  metric("records_turn_on_before_wrap", $sformatf("%0d", grant_wrap_turn_on_before));
+  metric("records_accepted_before_wrap", $sformatf("%0d", grant_wrap_accept_before));
+  metric("wrap_records_served", $sformatf("%0d", served));
+  metric("train_records_sent", $sformatf("%0d", grant_train_records));
+  check(grant_wrap_across > 0 && grant_wrap_turn_on_before > 0 && grant_wrap_accept_before > 0,
+        "stimulus: records across the wrap, with a turn-on before it, and accepted before it");
+  check(served > 0, "stimulus: a record at the wrap was served");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1083,6 +1334,7 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_burst_aware": test_grant_burst_aware();
     "grant_aware_queued": test_grant_aware_queued();
     "grant_tx_reversal": test_grant_tx_reversal();
+    "grant_tx_ready_reversal": test_grant_tx_ready_reversal();
     "grant_time_wrap": test_grant_time_wrap();
     default: known = 1'b0;
   endcase
