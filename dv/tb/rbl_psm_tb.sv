@@ -594,6 +594,16 @@ module rbl_psm_tb
       if (olt_ready !== 1'b1) tb_fail("o_olt_ready low out of reset");
     end
 
+    // Outputs at their reset values from the second edge of a main reset on
+    if (seen_reset && !rst_n && reset_hist[0]) begin
+      if (req_valid !== 1'b0) tb_fail("o_req_valid high in reset");
+      if (miss_valid !== 1'b0) tb_fail("o_miss_valid high in reset");
+      if (pwr_req !== '0) tb_fail($sformatf("o_pwr_req %b in reset", pwr_req));
+      if (irq !== 1'b0) tb_fail("o_irq high in reset");
+      if (pred_valid !== 1'b0 || pred_frame_start !== 1'b0) tb_fail("prediction outputs high in reset");
+      if (state !== ST_ACTIVE_HELD) tb_fail($sformatf("o_state %s in reset", state.name()));
+    end
+
     // port-side copies, updated with what was sampled at this edge
     if (olt_valid && olt_ready === 1'b1) begin
       if (olt_event == OLT_ALLOW_ON) allow_port = olt_mask;
@@ -743,26 +753,69 @@ module rbl_psm_tb
     wait_cycles(4);
   endtask
 
-  // Both resets from the start, power-up and first frame sync, then the
-  // settings a control test wants: hold and aware timers, retry interval
+  // Release orders at power-up
+  typedef enum {
+    SLEEP_FIRST,
+    MAIN_FIRST,
+    BOTH_TOGETHER
+  } release_order_e;
+
+  // The sleep domain leaves reset after these many sleep edges in the
+  // main-first order, and main_release_soon fires at the falling edge before
+  // the main reset is released
+  int main_first_sleep_edges = 4;
+  event main_release_soon;
+
   // Both resets from the start, with frame starts placed in mid-cycle so the
   // frame sync lands on a known edge
-  task automatic boot();
+  task automatic boot(input release_order_e order = SLEEP_FIRST);
     rst_n <= 1'b0;
     sleep_rst_n = 1'b0;
     u_framer.sfc0 = 64'($urandom) << 8;
     // Both domains see their reset on a clock edge before either leaves it,
     // as a reset controller would hold them at power-up.
     repeat (2) @(posedge sleep_clk);
-    #1 sleep_rst_n = 1'b1;
-    repeat (16) @(posedge clk);
-    rst_n <= 1'b1;
+    case (order)
+      SLEEP_FIRST: begin
+        #1 sleep_rst_n = 1'b1;
+        repeat (15) @(posedge clk);
+        @(negedge clk);
+        ->main_release_soon;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      BOTH_TOGETHER: begin
+        @(negedge clk);
+        ->main_release_soon;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        #1 sleep_rst_n = 1'b1;
+      end
+      default: begin
+        @(negedge clk);
+        ->main_release_soon;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        fork
+          begin
+            repeat (main_first_sleep_edges) @(posedge sleep_clk);
+            #1 sleep_rst_n = 1'b1;
+          end
+        join_none
+      end
+    endcase
     u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
   endtask
 
   task automatic start_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
                           input int retry_interval = 2, input int retry_limit = 3);
     boot();
+    configure(t_hold, t_aware, t_lowpower, retry_interval, retry_limit);
+  endtask
+
+  // Settings a control test wants once the framer is in sync
+  task automatic configure(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
+                           input int retry_interval = 2, input int retry_limit = 3);
     wait_sync(400_000);
     reg_write(ADDR_T_HOLD, 32'(t_hold));
     reg_write(ADDR_T_AWARE, 32'(t_aware));

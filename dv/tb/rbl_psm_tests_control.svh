@@ -881,6 +881,376 @@ task automatic test_main_reset();
 endtask
 
 // ---------------------------------------------------------------------------
+// Resets with traffic on every port, and an access at each port in the first
+// cycle after the reset ends
+
+localparam longint PORT_TICK_CYCLES = 18_985;
+
+bit port_traffic_on = 1'b0;
+bit port_apb_on = 1'b0;
+bit port_occ_on = 1'b1;
+bit port_grants_on = 1'b1;
+logic [TIME_W-1:0] port_next_start = '0;
+
+// o_pred_valid seen low while watched
+bit port_watch_pred = 1'b0;
+bit port_pred_dropped = 1'b0;
+
+always @(posedge clk) if (port_watch_pred && pred_valid === 1'b0) port_pred_dropped = 1'b1;
+
+// Grants in start order, OLT events, occupancy and register reads, until
+// port_traffic_on falls; APB reads stop while port_apb_on is low
+task automatic port_traffic();
+  port_next_start = local_time + 32'd40_000;
+  while (port_traffic_on) begin
+    if (signed'(port_next_start - local_time) > 200_000 || signed'(port_next_start - local_time) < 0)
+      port_next_start = local_time + 32'd40_000;
+    wait_cycles(20 + $urandom % 400);
+    if (!port_traffic_on) break;
+    case ($urandom % 6)
+      0, 1: if (port_grants_on && u_grant.quiet() && signed'(port_next_start - local_time) < 60_000) begin
+        logic [TIME_W-1:0] start;
+        start = port_next_start;
+        if (signed'(start - local_time) < 2_000) start = local_time + 32'(2_000 + $urandom % 40_000);
+        grant_send(start, 17'(1 + $urandom % 2_000), 1'b0, TAG_W'(grant_tag_next++));
+        port_next_start = start + 32'(3_000 + $urandom % 20_000);
+      end
+      2: u_olt.send(OLT_ALLOW_ON, 3'b011);
+      3: u_olt.send(OLT_ACK, '0, req_type_e'($urandom % 4));
+      4: if (port_apb_on) reg_check(ADDR_T_AWARE);
+      default: if (port_occ_on) begin
+        set_occ(1, 16'($urandom % 200));
+        if ($urandom % 2) set_occ(1, 16'd0);
+      end
+    endcase
+  end
+endtask
+
+// Offers at every input port from the cycle after the next edge: an APB read
+// of T_AWARE, a grant record and an OLT event. The grant and the event wait
+// on their ports until they are taken, so the sources leave no gap here.
+task automatic port_offer_all(output int unsigned apb_ticket);
+  @(negedge clk);
+  u_apb.queue.push_back('{1'b0, ADDR_T_AWARE, 32'h0, 4'h0});
+  u_apb.issued++;
+  apb_ticket = u_apb.issued;
+  port_offer_records();
+endtask
+
+logic [TAG_W-1:0] port_offer_tag;
+
+task automatic port_offer_records();
+  u_grant.gap_percent = 0;
+  u_grant.gap_left = 0;
+  u_olt.gap_percent = 0;
+  u_olt.gap_left = 0;
+  u_grant.queue.delete();
+  port_offer_tag = TAG_W'(grant_tag_next++);
+  grant_send(local_time + 32'd60_000, 17'd500, 1'b0, port_offer_tag);
+  u_olt.queue.push_front('{OLT_ALLOW_ON, 3'b011, REQ_AWAKE, 0});
+endtask
+
+// The offers of port_offer_all are taken at the first edges the ports are
+// ready; the APB read completes with one wait state and the model's value
+task automatic port_check_first(input string what, input int unsigned apb_ticket, input longint release_cycle,
+                                input int unsigned olt_before, input int grants_before);
+  logic [31:0] data;
+  longint taken;
+  grant_limit(64, {what, ": offers taken after the reset"});
+  while (!(u_apb.completed >= apb_ticket && u_olt.events_accepted > olt_before &&
+           u_grant.accepted.size() > grants_before && u_grant.accepted[$].tag == port_offer_tag))
+    @(posedge clk);
+  grant_unlimit();
+  taken = u_grant.accepted_cycle[$] - release_cycle;
+  check(taken <= 1, $sformatf("%s: grant offered across the reset taken %0d cycles after it", what, taken));
+  check(u_apb.result_protocol[apb_ticket] == "", {what, ": first APB access: ", u_apb.result_protocol[apb_ticket]});
+  data = u_apb.result_data[apb_ticket];
+  check(u_apb.result_error[apb_ticket] == 1'b0, {what, ": PSLVERR on the first access"});
+  check(rbl_psm_model_read_check(model, int'(ADDR_T_AWARE), int'(data)),
+        $sformatf("%s: T_AWARE reads 0x%08h in the first access, model expects 0x%08h", what, data,
+                  rbl_psm_model_expected(model, int'(ADDR_T_AWARE))));
+endtask
+
+task automatic test_reset_ports_main();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(2));
+  reg_write(ADDR_THRESH_BASE + 12'd4, 32'd150);
+  u_olt.ready_percent = 50;
+  u_olt.gap_percent = 30;
+  u_grant.gap_percent = 30;
+  olt_allow(3'b011);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  for (int round = 0; round < 4; round++) begin
+    string what;
+    int unsigned ticket;
+    int unsigned olt_before;
+    int grants_before;
+    int unsigned olt_in_reset;
+    int grants_in_reset;
+    longint release_cycle;
+    what = $sformatf("main reset %0d", round);
+
+    // traffic, then the reset lands at a random point or inside a power transition
+    port_traffic_on = 1'b1;
+    port_apb_on = 1'b1;
+    fork
+      port_traffic();
+    join_none
+    wait_cycles(5_000 + $urandom % 60_000);
+    if (round % 2 == 1) begin
+      // the reset lands in the TX power-up for a grant of our own
+      port_occ_on = 1'b0;
+      port_grants_on = 1'b0;
+      set_occ(1, 16'd0);
+      wait_state(ST_DOZE, 8 * FRAME_CYCLES, {what, ": doze before the grant"});
+      grant_drain();
+      grant_wait_tx(1'b0, 100_000, {what, ": doze before the grant"});
+      grant_send(local_time + 32'(grant_warmup() + grant_guard() + 2_000), 17'd500, 1'b0,
+                 TAG_W'(grant_tag_next++));
+      grant_limit(40_000, {what, ": TX power-up for the grant"});
+      wait (u_pmu.busy_count != 0);
+      grant_unlimit();
+      wait_cycles(1 + $urandom % 100);
+      port_occ_on = 1'b1;
+      port_grants_on = 1'b1;
+    end
+    port_apb_on = 1'b0;
+    wait (u_apb.completed == u_apb.issued);
+    u_grant.queue.delete();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    olt_in_reset = u_olt.events_accepted;
+    grants_in_reset = u_grant.accepted.size();
+    set_occ(1, 16'd0);
+    wait_cycles(2 + $urandom % 30);
+    check(u_olt.events_accepted == olt_in_reset && u_grant.accepted.size() == grants_in_reset,
+          {what, ": a transfer was taken in reset"});
+
+    // every port offered in the first cycle out of reset
+    olt_before = u_olt.events_accepted;
+    grants_before = u_grant.accepted.size();
+    port_offer_all(ticket);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cyc;
+    port_check_first(what, ticket, release_cycle, olt_before, grants_before);
+    port_traffic_on = 1'b0;
+    u_olt.ready_percent = 100;
+    u_olt.gap_percent = 30;
+    u_grant.gap_percent = 30;
+
+    // settings again, and the engine back in doze with the model in step
+    wait_sync(400_000);
+    restart_hold();
+    reg_write(ADDR_T_HOLD, 32'd0);
+    reg_write(ADDR_T_AWARE, 32'd1);
+    reg_write(ADDR_T_LOWPOWER, 32'd2);
+    reg_write(ADDR_THRESH_BASE + 12'd4, 32'd150);
+    for (int d = 0; d < NUM_DOMAINS; d++) reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+    restart_hold();
+    check_all_registers();
+    u_olt.ready_percent = 50;
+    olt_allow(3'b011);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait_state(ST_DOZE, 8 * FRAME_CYCLES, {what, ": doze after the reset"});
+  end
+  u_olt.ready_percent = 100;
+  clear_occ();
+  grant_drain();
+  finish_control_test();
+endtask
+
+// STATUS as read, outside the model's checks
+task automatic port_status(output logic [31:0] data);
+  bit error;
+  string protocol;
+  u_apb.access(1'b0, ADDR_STATUS, 32'h0, 4'h0, data, error, protocol);
+  if (protocol != "") tb_fail({"APB: ", protocol});
+endtask
+
+task automatic port_wait_lock(input longint limit, input string what);
+  logic [31:0] data;
+  wait_deadline = cyc + limit;
+  wait_what = what;
+  forever begin
+    port_status(data);
+    if (data[9]) break;
+    wait_cycles(20_000);
+  end
+  wait_deadline = 0;
+endtask
+
+task automatic test_reset_ports_sleep();
+  logic [31:0] faults_before;
+  logic [31:0] faults_after;
+  logic [31:0] data;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(2));
+  reg_write(ADDR_THRESH_BASE + 12'd4, 32'd150);
+  u_olt.ready_percent = 50;
+  u_olt.gap_percent = 30;
+  u_grant.gap_percent = 30;
+  olt_allow(3'b011);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  port_wait_lock(4_000_000, "estimator lock before the sleep resets");
+  for (int round = 0; round < 2; round++) begin
+    string what;
+    int unsigned ticket;
+    int unsigned olt_before;
+    int grants_before;
+    longint reset_cycle;
+    longint release_cycle;
+    longint fault_clear_cycle;
+    what = $sformatf("sleep reset %0d", round);
+    counter_read(CNT_OSC_FAULT, faults_before);
+
+    // the sleep domain resets under traffic; the APB reads go on through it
+    port_traffic_on = 1'b1;
+    port_apb_on = 1'b1;
+    fork
+      port_traffic();
+    join_none
+    wait_cycles(5_000 + $urandom % 40_000);
+    timebase_disturbed();
+    port_pred_dropped = 1'b0;
+    port_watch_pred = 1'b1;
+    @(posedge sleep_clk);
+    #1 sleep_rst_n = 1'b0;
+    reset_cycle = cyc;
+    repeat (2) @(posedge sleep_clk);
+    olt_before = u_olt.events_accepted;
+    grants_before = u_grant.accepted.size();
+    port_apb_on = 1'b0;
+    wait (u_apb.completed == u_apb.issued);
+    @(posedge sleep_clk);
+    #1 sleep_rst_n = 1'b1;
+    release_cycle = cyc + 1;
+    port_offer_all(ticket);
+    port_check_first(what, ticket, release_cycle, olt_before, grants_before);
+    port_apb_on = 1'b1;
+    u_olt.gap_percent = 30;
+    u_grant.gap_percent = 30;
+
+    // the main side took the reset as a timebase fault and dropped its
+    // prediction, arm and lock
+    port_watch_pred = 1'b0;
+    check(port_pred_dropped, {what, ": o_pred_valid never fell in the sleep reset"});
+    port_status(data);
+    check(data[12], {what, ": no timebase fault after the sleep reset"});
+    check(!data[9] && !data[11], $sformatf("%s: STATUS 0x%08h, lock or arm survived the sleep reset", what, data));
+
+    // the core comes back: the fault clears after the link and WDOG.RUN good
+    // ticks, and the estimator locks again
+    wait_deadline = cyc + 40 * PORT_TICK_CYCLES;
+    wait_what = {what, ": timebase fault to clear"};
+    forever begin
+      port_status(data);
+      if (!data[12]) break;
+      wait_cycles(2_000);
+    end
+    wait_deadline = 0;
+    fault_clear_cycle = cyc;
+    metric($sformatf("sleep_reset%0d_fault_ticks", round),
+           $sformatf("%0d", (fault_clear_cycle - release_cycle) / PORT_TICK_CYCLES));
+    port_wait_lock(4_000_000, {what, ": estimator lock after the sleep reset"});
+    port_traffic_on = 1'b0;
+    counter_read(CNT_OSC_FAULT, faults_after);
+    check(faults_after == faults_before + 1, $sformatf("%s: oscillator fault counter went from %0d to %0d", what,
+                                                       faults_before, faults_after));
+  end
+  u_olt.ready_percent = 100;
+  clear_occ();
+  grant_drain();
+  finish_control_test();
+
+  // Cyclic sleep after the resets: the core re-anchored and the timed wake
+  // comes. The engine model loses step around a relock, as the sleep tests
+  // note, so the states are checked here.
+  model_on = 1'b0;
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  wait_state(ST_ACTIVE_FREE, 2 * FRAME_CYCLES, "active-free before cyclic sleep");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "cyclic sleep after the sleep resets");
+  wait_state(ST_LISTEN, 4 * FRAME_CYCLES, "timed wake after the sleep resets");
+  port_status(data);
+  check(!data[12], "no timebase fault at the timed wake");
+endtask
+
+// Power-up in each release order. The main side sees no fault from a core it
+// has not yet seen out of reset, every port works from the first cycle after
+// the main reset, and the timebase comes up so that cyclic sleep opens.
+task automatic test_powerup_order(input release_order_e order);
+  int unsigned ticket;
+  int unsigned olt_before;
+  int grants_before;
+  longint release_cycle;
+  longint sleep_release_cycle;
+  logic [31:0] data;
+  string what;
+  what = order.name();
+  main_first_sleep_edges = 3 + $urandom % 6;
+
+  // The grant and the OLT event wait on their ports through the reset, and
+  // the APB read is set up in the last cycle of it
+  olt_before = u_olt.events_accepted;
+  grants_before = u_grant.accepted.size();
+  fork
+    boot(order);
+  join_none
+  repeat (4) @(posedge clk);
+  port_offer_records();
+  @(main_release_soon);
+  u_apb.queue.push_back('{1'b0, ADDR_T_AWARE, 32'h0, 4'h0});
+  u_apb.issued++;
+  ticket = u_apb.issued;
+  @(posedge clk);
+  #1;
+  check(rst_n === 1'b1, "stimulus: main reset released at the announced edge");
+  release_cycle = cyc;
+  port_check_first(what, ticket, release_cycle, olt_before, grants_before);
+
+  // main first: no fault while the core is still in reset, and no cyclic entry
+  if (order == MAIN_FIRST) begin
+    check(sleep_rst_n === 1'b0, "stimulus: the sleep domain is still in reset");
+    reg_write(ADDR_T_HOLD, 32'd0);
+    reg_write(ADDR_T_AWARE, 32'd1);
+    olt_allow(3'b111);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+    wait (sleep_rst_n === 1'b1 || cyc > release_cycle + 200_000);
+    port_status(data);
+    check(!data[12] && !data[9], $sformatf("main first: STATUS 0x%08h with the core in reset", data));
+    check(state == ST_ACTIVE_HELD || state == ST_ACTIVE_FREE,
+          $sformatf("main first: %s before the timebase came up", state.name()));
+    wait (sleep_rst_n === 1'b1);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  end
+  wait (sleep_rst_n === 1'b1);
+  sleep_release_cycle = cyc;
+  if (order == MAIN_FIRST) metric("sleep_release_after_main", $sformatf("%0d", sleep_release_cycle - release_cycle));
+
+  configure(.t_hold(0), .t_aware(1), .t_lowpower(2));
+  port_wait_lock(4_000_000, {what, ": estimator lock"});
+  metric("lock_after_sleep_release", $sformatf("%0d", cyc - sleep_release_cycle));
+  expect_counter(CNT_OSC_FAULT, 0, {what, ": oscillator faults at power-up"});
+  reg_read(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_OSC_FAULT], {what, ": oscillator fault interrupt at power-up"});
+  port_status(data);
+  check(!data[12], {what, ": timebase fault after power-up"});
+  grant_drain();
+  finish_control_test();
+
+  // cyclic sleep opens and wakes on its timer; the states are checked here
+  model_on = 1'b0;
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, {what, ": cyclic sleep"});
+  wait_state(ST_LISTEN, 4 * FRAME_CYCLES, {what, ": timed wake"});
+  check(last_state_change_cycle >= 0, "stimulus: states changed");
+endtask
+
+// ---------------------------------------------------------------------------
 // Random soak: causes, OLT events, dropped and late acknowledgments,
 // backpressure and register writes, all against the model
 
@@ -1031,6 +1401,11 @@ task automatic run_control_test(input string name, output bit known);
     "ctl_apb_registers": test_apb_registers();
     "ctl_apb_races": test_apb_races();
     "ctl_main_reset": test_main_reset();
+    "ctl_reset_ports_main": test_reset_ports_main();
+    "ctl_reset_ports_sleep": test_reset_ports_sleep();
+    "ctl_powerup_sleep_first": test_powerup_order(SLEEP_FIRST);
+    "ctl_powerup_main_first": test_powerup_order(MAIN_FIRST);
+    "ctl_powerup_together": test_powerup_order(BOTH_TOGETHER);
     "ctl_soak": test_soak();
     "ctl_review_late_ack": test_review_late_ack();
     "ctl_review_aware_grant": test_review_aware_grant();
