@@ -8,8 +8,7 @@ module rbl_psm_formal_pwr_bound
     parameter domain_kinds_t DOMAIN_KIND = DOMAIN_KIND_MIN,
     parameter int TIMEOUT_MIN = 0,
     parameter int TIMEOUT_MAX = 3,
-    parameter bit DROPS = 1'b1,
-    parameter int SLACK = 4
+    parameter bit DROPS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +22,7 @@ module rbl_psm_formal_pwr_bound
     input logic [NUM_DOMAINS-1:0] i_drop
 );
 
-  localparam int AGE_W = $clog2(2 * TIMEOUT_MAX + SLACK + 2) + 1;
+  localparam int AGE_W = $clog2(2 * TIMEOUT_MAX + PWR_ROUND_TRIP_SLACK + 2) + 1;
 
   // First cycle in reset
   logic init_r = 1'b1;
@@ -171,8 +170,8 @@ module rbl_psm_formal_pwr_bound
       end
     end
 
-    assign single_limit = AGE_W'(timeout[d]) + AGE_W'(1);
-    assign round_trip_limit = AGE_W'({timeout[d], 1'b0}) + AGE_W'(SLACK);
+    assign single_limit = AGE_W'(pwr_leg_bound(timeout[d]));
+    assign round_trip_limit = AGE_W'(pwr_round_trip_bound(timeout[d]));
 
     always_comb begin
       if (check_r) begin
@@ -195,6 +194,41 @@ module rbl_psm_formal_pwr_bound
         round_trip_full :
         cover (in_flight && (age == round_trip_limit) && (timeout[d] == CYC_W'(TIMEOUT_MAX)));
       end
+    end
+  end
+
+  // Transmitter ready
+  // Ready must mean that the PMU has finished the latest rise of every TX
+  // domain, as far as the synchronizer shows it. A TX request that rises while
+  // the PMU is still taking the domain down marks a reversal, so the cover can
+  // reach ready at the end of such a round trip.
+  logic [NUM_DOMAINS-1:0] tx_domain;
+  logic [NUM_DOMAINS-1:0] tx_up;
+  logic [NUM_DOMAINS-1:0] tx_reversed_r;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      tx_domain[d] = kind_is_tx(DOMAIN_KIND[d]);
+    end
+  end
+
+  assign tx_up = pwr_req & ~busy_delay_r[2] & ack_delay_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_reversed_r <= '0;
+    end else begin
+      tx_reversed_r <= (tx_reversed_r & pwr_req)
+          | (tx_domain & pwr_req & ~req_prev_r & pmu_busy & pwr_ack);
+    end
+  end
+
+  always_comb begin
+    if (check_r) begin
+      tx_ready_up : assert (!tx_ready || ((tx_domain & ~tx_up) == '0));
+
+      tx_ready_reached : cover (tx_ready);
+      tx_ready_after_reversal : cover (tx_ready && ((tx_reversed_r & tx_domain) != '0));
     end
   end
 
