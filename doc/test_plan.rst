@@ -28,7 +28,7 @@ Grant model                     Records, turn-on times, one outcome per record, 
 Drift and phase predictor       True ratio and frame phase in double precision, error bounds
 Sleep oscillator model          Offset, wander, stop and restart in true time (fs precision)
 PMU and optics model            Per-domain lock times, the PMU contract, stuck and dropped
-                                acknowledgments
+                                acknowledgments, the true power state of each domain
 ==============================  ============================================================
 
 True time is simulation time. The main clock runs at 1,607.510288 ps and takes a
@@ -81,16 +81,21 @@ Control          Doze cycle end to end, wake latency in doze and in sleep, revok
                  kind, retries exhausted, every register's reset value, access type
                  and side effect, counter writes against increments, unmapped
                  accesses and byte strobes, main reset in mid-traffic with an access
-                 in the first cycle after it, a random soak against the model, and
-                 the review cases of a late acknowledgment and of a grant queued in
-                 the aware state
+                 in the first cycle after it, each domain's reset alone under
+                 traffic on every port with an access at each port in the first
+                 cycle after it, the three release orders at power-up, a random
+                 soak against the model with gaps and backpressure on every port,
+                 and the review cases of a late acknowledgment and of a grant
+                 queued in the aware state
 Grants           Random trains (the target), leads of warm-up − 1, warm-up and
                  warm-up + guard, forced wake with the queue full, backpressure with
                  the queue full, out-of-order and overlapping records, doze gap gating
                  on both sides of the threshold, receiver sync lost mid-burst, aware
                  expiry during a burst in each mode, a grant queued in the aware
-                 state, a grant accepted while the transmitter powers down, and the
-                 local time wrap under a train
+                 state, a grant accepted while the transmitter powers down, the walk
+                 down reversed by a grant or by a wake with every served start
+                 checked against the PMU's true state, and a random train across
+                 the local time wrap in the wrap build
 Sleep            Cyclic sleep in all three builds, watchful sleep over four intervals,
                  200 ms sleeps at ±150 ppm, the superframe count wrapping during a
                  sleep, the oscillator dying mid-sleep, sleep right after reset at
@@ -137,6 +142,10 @@ Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``
 Retry limit reached                               ``ctl_retry_exhausted``
 Supersede of a request in flight                  ``ctl_revoke_request``
 Every miss reason                                 ``grant_order``, ``grant_sync_loss``
+TX reversal in mid power-down before a grant      ``grant_tx_ready_reversal``
+Reset of each domain under traffic                ``ctl_reset_ports_main``,
+                                                  ``ctl_reset_ports_sleep``
+Each release order at power-up                    ``ctl_powerup_*``
 Grant queue full                                  ``grant_backpressure``
 Local time wrap                                   ``grant_time_wrap``
 Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
