@@ -938,6 +938,12 @@ task automatic port_offer_all(output int unsigned apb_ticket);
 endtask
 
 logic [TAG_W-1:0] port_offer_tag;
+logic [TAG_W-1:0] port_miss_tag;
+
+function automatic longint port_accept_cycle(input logic [TAG_W-1:0] tag, input int from);
+  for (int i = from; i < u_grant.accepted.size(); i++) if (u_grant.accepted[i].tag == tag) return u_grant.accepted_cycle[i];
+  return -1;
+endfunction
 
 task automatic port_offer_records();
   u_grant.gap_percent = 0;
@@ -946,7 +952,9 @@ task automatic port_offer_records();
   u_olt.gap_left = 0;
   u_grant.queue.delete();
   port_offer_tag = TAG_W'(grant_tag_next++);
+  port_miss_tag = TAG_W'(grant_tag_next++);
   grant_send(local_time + 32'd60_000, 17'd500, 1'b0, port_offer_tag);
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, port_miss_tag);
   u_olt.queue.push_front('{OLT_ALLOW_ON, 3'b011, REQ_AWAKE, 0});
 endtask
 
@@ -958,11 +966,15 @@ task automatic port_check_first(input string what, input int unsigned apb_ticket
   longint taken;
   grant_limit(64, {what, ": offers taken after the reset"});
   while (!(u_apb.completed >= apb_ticket && u_olt.events_accepted > olt_before &&
-           u_grant.accepted.size() > grants_before && u_grant.accepted[$].tag == port_offer_tag))
+           port_accept_cycle(port_offer_tag, grants_before) >= 0))
     @(posedge clk);
   grant_unlimit();
-  taken = u_grant.accepted_cycle[$] - release_cycle;
+  taken = port_accept_cycle(port_offer_tag, grants_before) - release_cycle;
   check(taken <= 1, $sformatf("%s: grant offered across the reset taken %0d cycles after it", what, taken));
+
+  // the record right behind it is out of order and already past: one miss
+  // report, with the order reason, on the miss port right after the reset
+  grant_expect_outcome(port_miss_tag, MISS_ORDER, {what, ": record behind the first one"}, 2_000);
   check(u_apb.result_protocol[apb_ticket] == "", {what, ": first APB access: ", u_apb.result_protocol[apb_ticket]});
   data = u_apb.result_data[apb_ticket];
   check(u_apb.result_error[apb_ticket] == 1'b0, {what, ": PSLVERR on the first access"});
