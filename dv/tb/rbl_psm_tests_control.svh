@@ -1072,12 +1072,17 @@ task automatic test_reset_ports_main();
   finish_control_test();
 endtask
 
-// STATUS as read, outside the model's checks
-task automatic port_status(output logic [31:0] data);
+// Registers as read, outside the model's checks
+task automatic port_peek(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
   bit error;
   string protocol;
-  u_apb.access(1'b0, ADDR_STATUS, 32'h0, 4'h0, data, error, protocol);
+  u_apb.access(1'b0, addr, 32'h0, 4'h0, data, error, protocol);
   if (protocol != "") tb_fail({"APB: ", protocol});
+  if (error) tb_fail($sformatf("APB: PSLVERR on a read of 0x%03h", addr));
+endtask
+
+task automatic port_status(output logic [31:0] data);
+  port_peek(ADDR_STATUS, data);
 endtask
 
 task automatic port_wait_lock(input longint limit, input string what);
@@ -1201,7 +1206,7 @@ task automatic test_powerup_order(input release_order_e order);
   logic [31:0] data;
   string what;
   what = order.name();
-  main_first_sleep_edges = 3 + $urandom % 6;
+  main_first_sleep_edges = 18 + $urandom % 6;
 
   // The grant and the OLT event wait on their ports through the reset, and
   // the APB read is set up in the last cycle of it
@@ -1222,26 +1227,38 @@ task automatic test_powerup_order(input release_order_e order);
   release_cycle = cyc;
   port_check_first(what, ticket, release_cycle, olt_before, grants_before);
 
-  // main first: no fault while the core is still in reset, and no cyclic entry
+  // the estimator starts from the reset ratio, 18,984.375
+  port_peek(ADDR_RATIO_INT, data);
+  check(data == 32'd18_984, $sformatf("%s: RATIO_INT %0d after power-up", what, data));
+  port_peek(ADDR_RATIO_FRAC, data);
+  check(data == 32'h6000_0000, $sformatf("%s: RATIO_FRAC 0x%08h after power-up", what, data));
+
+  // Main first: the main side works with the core still in reset. Settings,
+  // negotiation, doze and a grant go through, while cyclic sleep stays closed
+  // and no timebase fault is raised.
   if (order == MAIN_FIRST) begin
-    check(sleep_rst_n === 1'b0, "stimulus: the sleep domain is still in reset");
-    reg_write(ADDR_T_HOLD, 32'd0);
-    reg_write(ADDR_T_AWARE, 32'd1);
+    logic [TAG_W-1:0] tag;
+    configure(.t_hold(0), .t_aware(1), .t_lowpower(40));
     olt_allow(3'b111);
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
-    wait (sleep_rst_n === 1'b1 || cyc > release_cycle + 200_000);
+    wait_cycles(FRAME_CYCLES);
+    check(state == ST_ACTIVE_FREE, $sformatf("main first: %s with cyclic sleep asked for and the core in reset",
+                                             state.name()));
     port_status(data);
     check(!data[12] && !data[9], $sformatf("main first: STATUS 0x%08h with the core in reset", data));
-    check(state == ST_ACTIVE_HELD || state == ST_ACTIVE_FREE,
-          $sformatf("main first: %s before the timebase came up", state.name()));
-    wait (sleep_rst_n === 1'b1);
-    reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait_state(ST_DOZE, 4 * FRAME_CYCLES, "main first: doze with the core in reset");
+    tag = TAG_W'(grant_tag_next++);
+    @(negedge clk);
+    grant_send(local_time + 32'(RST_WARMUP + RST_GUARD + 1_000), 17'd500, 1'b0, tag);
+    grant_expect_outcome(tag, GM_SERVED, "main first: grant in doze with the core in reset");
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    check(sleep_rst_n === 1'b0, "stimulus: the main side was exercised before the sleep reset ended");
   end
   wait (sleep_rst_n === 1'b1);
   sleep_release_cycle = cyc;
   if (order == MAIN_FIRST) metric("sleep_release_after_main", $sformatf("%0d", sleep_release_cycle - release_cycle));
-
-  configure(.t_hold(0), .t_aware(1), .t_lowpower(2));
+  if (order != MAIN_FIRST) configure(.t_hold(0), .t_aware(1), .t_lowpower(2));
   port_wait_lock(4_000_000, {what, ": estimator lock"});
   metric("lock_after_sleep_release", $sformatf("%0d", cyc - sleep_release_cycle));
   expect_counter(CNT_OSC_FAULT, 0, {what, ": oscillator faults at power-up"});
@@ -1254,12 +1271,12 @@ task automatic test_powerup_order(input release_order_e order);
 
   // cyclic sleep opens and wakes on its timer; the states are checked here
   model_on = 1'b0;
+  reg_write(ADDR_T_LOWPOWER, 32'd2);
   reg_write(ADDR_T_LISTEN, 32'd4);
   olt_allow(3'b111);
   reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
   wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, {what, ": cyclic sleep"});
   wait_state(ST_LISTEN, 4 * FRAME_CYCLES, {what, ": timed wake"});
-  check(last_state_change_cycle >= 0, "stimulus: states changed");
 endtask
 
 // ---------------------------------------------------------------------------
