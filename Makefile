@@ -41,7 +41,8 @@ elab:
 	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));)
 
 # The second list runs in the open simulator from random register values, on
-# the seed of each line, whatever SIM selects
+# the seed of each line, whatever SIM selects. It uses the coverage builds, so
+# that make coverage takes them over unchanged.
 test:
 	python3 dv/tests/check_regs_header.py
 	@status=0; \
@@ -50,27 +51,33 @@ test:
 	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
 	  --only '$(ONLY)' || status=1; \
 	echo "random initial state"; \
-	SIM_COMPILE='$(VERILATOR_COMPILE)' SIM_RUN='$(VERILATOR_RUN)' \
+	mkdir -p $(COVERAGE_OUT)/random-init; \
+	SIM_COMPILE='$(COVERAGE_COMPILE)' \
+	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/random-init/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/random_init.list \
-	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-random-init --jobs $(JOBS) \
-	  --only '$(ONLY)' --allow-empty || status=1; \
+	  --known dv/tests/cases/known_issues.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
+	  --only '$(ONLY)' --allow-empty --reuse || status=1; \
 	exit $$status
 
 # Line, branch and cover-point coverage of the RTL over the regression list,
 # all three builds and the unit benches, in the open simulator
 COVERAGE_OUT = $(OUT)/coverage
+COVERAGE_COMPILE = $(VERILATOR_COMPILE) --coverage-line --coverage-user
+
 coverage:
 	rm -rf $(COVERAGE_OUT)/data
 	mkdir -p $(COVERAGE_OUT)/data
-	SIM_COMPILE='$(VERILATOR_COMPILE) --coverage-line --coverage-user' \
+	@status=0; \
+	SIM_COMPILE='$(COVERAGE_COMPILE)' \
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/data/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --skip dv/coverage/skip.list \
-	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)'; \
-	status=$$?; \
-	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat && \
+	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)' --reuse || status=1; \
+	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat || exit 1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_OUT)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt && exit $$status
+	  --exclusions dv/coverage/exclusions.txt --holes > $(COVERAGE_OUT)/holes.txt || status=1; \
+	grep -v '^    ' $(COVERAGE_OUT)/holes.txt; \
+	exit $$status
 
 synth:
 	mkdir -p $(OUT)/synth

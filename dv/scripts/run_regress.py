@@ -2,6 +2,7 @@
 """Run the regression list: build each bench and build once, run every line, summarize."""
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -14,6 +15,7 @@ BENCHES = [
     ("unit_timebase_core_", "rbl_psm_timebase_core_tb"),
 ]
 TOP_BENCH = "rbl_psm_tb"
+SOURCE_DIRS = ["rtl", "dv/tb", "dv/model"]
 BUILD_PARAMS = {
     "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
     "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1},
@@ -57,6 +59,19 @@ def read_reasons(path):
     return reasons
 
 
+def source_stamp(command):
+    """Digest of a compile command and of every source it can read."""
+    digest = hashlib.sha256(command.encode())
+    for top in SOURCE_DIRS:
+        for folder, _, names in sorted(os.walk(top)):
+            for name in sorted(names):
+                path = os.path.join(folder, name)
+                digest.update(path.encode())
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
 def fill(template, **values):
     return template.format(**values)
 
@@ -69,6 +84,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a build whose command and sources are unchanged")
     parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
     parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test> <reason>")
     args = parser.parse_args()
@@ -100,8 +117,17 @@ def main():
         os.makedirs(work, exist_ok=True)
         params = params_of(bench, build)
         cmd = fill(compile_cmd, bench=bench, work=work, params=params)
+        stamp_path = os.path.join(work, "build.stamp")
+        stamp = source_stamp(cmd)
+        if args.reuse and os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
+            return target, 0
+        if os.path.exists(stamp_path):
+            os.remove(stamp_path)
         with open(os.path.join(work, "build.log"), "w") as log:
             result = subprocess.run(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            with open(stamp_path, "w") as handle:
+                handle.write(stamp)
         return target, result.returncode
 
     failed_builds = set()
