@@ -20,9 +20,9 @@ BUILD_PARAMS = {
     "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
     "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1},
     "max": {"GRANT_DEPTH": 32, "NUM_CLASSES": 16, "NUM_DOMAINS": 8, "FRAC_WIDTH": 32, "BUILD": 2},
-    # Test build only: the default build with the local time starting 2^24 cycles before its wrap
+    # Test build only: the default build with the local time starting 2^23 cycles before its wrap
     "wrap": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1,
-             "LOCAL_TIME_START": 4278190080},
+             "LOCAL_TIME_START": 4286578688},
 }
 
 
