@@ -87,17 +87,21 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build whose command and sources are unchanged")
     parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
-    parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test> <reason>")
+    parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test>[.<seed>] <reason>")
     args = parser.parse_args()
 
     compile_cmd = os.environ["SIM_COMPILE"]
     run_cmd = os.environ["SIM_RUN"]
     runs = read_list(args.list, args.only)
     skipped = read_reasons(args.skip)
+    kept = []
     for build, test, seed in runs:
-        if f"{build}.{test}" in skipped:
-            print(f"SKIP {build}.{test}.{seed} {skipped[f'{build}.{test}']}")
-    runs = [run for run in runs if f"{run[0]}.{run[1]}" not in skipped]
+        why = skipped.get(f"{build}.{test}.{seed}", skipped.get(f"{build}.{test}"))
+        if why is None:
+            kept.append((build, test, seed))
+        else:
+            print(f"SKIP {build}.{test}.{seed} {why}")
+    runs = kept
     if not runs:
         print("no runs selected")
         return 0 if args.allow_empty else 1
