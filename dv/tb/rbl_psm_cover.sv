@@ -7,8 +7,12 @@ module rbl_psm_cover
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_sleep_rst_n,
 
     // Top-level ports
+    input logic                     i_psel,
+    input logic                     i_olt_valid,
+    input logic                     o_req_valid,
     input logic                     i_grant_valid,
     input logic                     o_grant_ready,
     input logic                     o_miss_valid,
@@ -169,6 +173,8 @@ module rbl_psm_cover
   assign drop = new_fault & o_pwr_req & ack_seen_high;
   assign timeout = new_fault & ~drop;
 
+  tx_reversal_power_down_c :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(reverse_on_lower & kind_mask(DK_TX)));
   reversal_raise_c :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |reverse_on_raise);
   reversal_lower_c :
@@ -257,6 +263,32 @@ module rbl_psm_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) early_wake);
   rearm_after_early_wake_c :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) early_wake_r && i_arm_req);
+
+  // Resets under traffic and the release order at power-up. These are sampled
+  // on the main clock, which runs through both resets.
+  logic main_rst_r = 1'b0;
+  logic sleep_rst_r = 1'b0;
+  logic released_r = 1'b0;
+  logic traffic;
+
+  always @(posedge i_clk) begin
+    main_rst_r <= i_rst_n;
+    sleep_rst_r <= i_sleep_rst_n;
+    if (i_rst_n || i_sleep_rst_n) released_r <= 1'b1;
+  end
+
+  assign traffic = i_psel || i_olt_valid || o_req_valid || i_grant_valid || o_miss_valid;
+
+  main_reset_under_traffic_c :
+  cover property (@(posedge i_clk) main_rst_r && !i_rst_n && traffic);
+  sleep_reset_under_traffic_c :
+  cover property (@(posedge i_clk) sleep_rst_r && !i_sleep_rst_n && i_rst_n && traffic);
+  powerup_main_first_c :
+  cover property (@(posedge i_clk) !released_r && i_rst_n && !i_sleep_rst_n);
+  powerup_sleep_first_c :
+  cover property (@(posedge i_clk) !released_r && !i_rst_n && i_sleep_rst_n);
+  powerup_together_c :
+  cover property (@(posedge i_clk) !released_r && i_rst_n && i_sleep_rst_n);
 
 endmodule
 
