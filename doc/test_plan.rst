@@ -131,25 +131,63 @@ caught by its test (``make mutants``). The table and the results are in
 Cover points
 ------------
 
-================================================  ==============================
-Cover point                                       Test
-================================================  ==============================
-Every engine state entered                        ``ctl_soak``, ``sleep_watchful``
-Every wake cause recorded                         ``ctl_wake_sleep``
-Revoke and aware expiry in one cycle              ``ctl_revoke_at_expiry``
-Reversal of a domain in flight                    ``ctl_powerdown_traffic``
-Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``
-Retry limit reached                               ``ctl_retry_exhausted``
-Supersede of a request in flight                  ``ctl_revoke_request``
-Every miss reason                                 ``grant_order``, ``grant_sync_loss``
-TX reversal in mid power-down before a grant      ``grant_tx_ready_reversal``
-Reset of each domain under traffic                ``ctl_reset_ports_main``,
-                                                  ``ctl_reset_ports_sleep``
-Each release order at power-up                    ``ctl_powerup_*``
-Grant queue full                                  ``grant_backpressure``
-Local time wrap                                   ``grant_time_wrap``
-Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
-Oscillator stop and restart                       ``sleep_osc_dies``
-Timed wake before entry (re-arm)                  ``ctl_review_late_ack``
-Outlier run re-initialization                     ``unit_estimator_outlier``
-================================================  ==============================
+Each cover point is one or more cover properties, bound into the top level from
+``dv/tb/rbl_psm_cover.sv`` and into every estimator from
+``dv/tb/rbl_psm_cover_estimator.sv``. They read the ports and the outputs of
+the engine, the sequencer and negotiation, never a unit's internal state.
+Names below stand for a group: ``state_*_c`` is one property per engine state.
+
+==========================================  ==============================  ================================
+Cover point                                 Test                            Cover properties
+==========================================  ==============================  ================================
+Every engine state entered                  ``ctl_soak``,                   ``state_*_c``
+                                            ``sleep_watchful``
+Every wake cause recorded                   ``ctl_wake_sleep``              ``cause_*_c``
+Revoke and aware expiry in one cycle        ``ctl_revoke_at_expiry``        ``revoke_at_expiry_c``
+Reversal of a domain in flight              ``ctl_powerdown_traffic``       ``reversal_raise_c``,
+                                                                            ``reversal_lower_c``
+Timeout and dropped acknowledgment per      ``ctl_ack_faults``              ``timeout_*_c``, ``drop_*_c``
+kind
+Retry limit reached                         ``ctl_retry_exhausted``         ``retry_c``, ``retry_limit_c``
+Supersede of a request in flight            ``ctl_revoke_request``          ``supersede_c``
+Every miss reason                           ``grant_order``,                ``miss_*_c``
+                                            ``grant_sync_loss``
+TX reversal in mid power-down before a      ``grant_tx_ready_reversal``     ``tx_reversal_power_down_c``
+grant
+Reset of each domain under traffic          ``ctl_reset_ports_main``,       ``main_reset_under_traffic_c``,
+                                            ``ctl_reset_ports_sleep``       ``sleep_reset_under_traffic_c``
+Each release order at power-up              ``ctl_powerup_*``               ``powerup_*_c``
+Grant queue full                            ``grant_backpressure``          ``grant_queue_full_c``
+Local time wrap                             ``grant_time_wrap``             ``local_time_wrap_c``
+Superframe count wrap in a sleep            ``sleep_sfc_wrap``              ``sfc_wrap_in_sleep_c``
+Oscillator stop and restart                 ``sleep_osc_dies``              ``osc_stop_c``, ``osc_restart_c``
+Timed wake before entry (re-arm)            ``ctl_review_late_ack``         ``timed_wake_before_entry_c``,
+                                                                            ``rearm_after_early_wake_c``
+Outlier run re-initialization               ``unit_estimator_outlier``      ``outlier_c``, ``outlier_reinit_c``
+==========================================  ==============================  ================================
+
+A wake cause counts as recorded when the engine's cause output takes that
+value or the engine enters active-held with it. The aware timer for
+``revoke_at_expiry_c`` is counted in the cover module from the engine's frame
+strobe and ``T_AWARE``, by the timer rules of the specification (Engine
+details). A timeout and a dropped acknowledgment are told apart by whether the
+synchronized acknowledgment had been high since the request rose.
+
+Coverage
+--------
+
+``make coverage`` runs the regression list in Verilator with line, branch and
+user coverage, merges the data of every run over the three builds, the wrap
+build and the unit benches, and counts lines and branches of ``rtl/`` only.
+The goal is 90 % of the lines and 90 % of the branches. A few runs are left
+out because they cannot finish in the coverage build, each with its reason in
+``dv/coverage/skip.list``. Lines that no simulation can execute (a function
+evaluated only at elaboration, say) are listed with their reason in
+``dv/coverage/exclusions.txt``, which is the only place for exclusions. A hole
+is closed with a test, not an exclusion. A cover point that is not hit fails
+``make coverage`` unless the same file lists it with its reason.
+
+The report prints the figures per file and in total and each cover point's
+hit count, and ``build/coverage/holes.txt`` lists the lines and branches
+missed. Every run of ``make coverage`` also starts from random register
+values, as the random-start share of ``make test`` does (``dv/tests/cases/random_init.list``).

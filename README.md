@@ -64,11 +64,14 @@ in `doc/design_review.rst`.
 make lint     # Verilator -Wall and slang on the three builds
 make elab     # synthesis design check: no latch, loop, undriven or multiply driven net
 make test     # register header check, unit and top-level tests of the three builds
+make coverage # line, branch and cover-point coverage of rtl/ over the whole list
 make synth    # synthesis of the default build at the ASAP7 slow corner
 ```
 
 `make test` is the test command. `make test SIM=verilator` runs the same
-suite in Verilator, and `ONLY=<regex>` selects runs. The team's tools and
+suite in Verilator, and `ONLY=<regex>` selects runs. `make test` also runs a
+share of the list (`dv/tests/cases/random_init.list`) in Verilator with every
+register starting from a random value drawn from the run's seed. The team's tools and
 their versions are described in `tools/README.rst`.
 
 ## Measured results
