@@ -40,16 +40,18 @@ module rbl_psm_ram_1r1w #(
   end
 
   // The write port is driven from state that is arbitrary until the first
-  // reset edge, so the address check starts there and stays on for good.
+  // reset edge, so the address check starts after that edge and then checks
+  // every write. The flag is set with the edge's own updates, because a check
+  // run at that edge would still see the state from before it.
   logic check_reset_seen;
 
   initial begin
     check_reset_seen = 1'b0;
     @(posedge i_clk iff !i_rst_n);
-    check_reset_seen = 1'b1;
+    check_reset_seen <= 1'b1;
   end
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     if (check_reset_seen && i_wr_en) begin
       assert (32'(i_wr_addr) < DEPTH)
       else $error("write address out of range");

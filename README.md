@@ -110,6 +110,5 @@ Each item names what fails or is missing and why. Runs that fail stand in
 | Release steps not run | `make pnr`, the equivalence check of a routed netlist, the gate-level test and the start-from-X check of the synthesized netlist do not exist yet. |
 | Coverage | Line, branch and cover-point coverage are not measured yet (no `make coverage`). The cover points are listed in the test plan. |
 | CI time | The test suite alone took 5 minutes on eight cores (24 CPU-minutes), so the CI run (lint, design check, tests, proofs, mutants) takes well over the ten-minute aim on two cores. The sleep tests dominate. |
-| Random start state | With Verilator's random start state, the RAM wrapper's write-address check can fire at time 0, before the first reset edge. |
 | Power-up reset order | The testbench holds the main reset until the sleep domain has been reset. The specification does not yet state the power-up reset order. |
 | Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
