@@ -48,7 +48,10 @@ Wake decision in 6 cycles or fewer           Every cause at the ports (traffic, 
                                              operational state lost, forced wake, timed
                                              wake, timebase fault, software wake) to the
                                              first ``o_pwr_req`` change, worst per cause
-                                             (``ctl_wake_doze``, ``ctl_wake_sleep``)
+                                             (``ctl_wake_doze``, ``ctl_wake_sleep``), and
+                                             the stopped oscillator in asleep, listen,
+                                             watch-off and an arm transfer in all three
+                                             builds (``sleep_osc_stop_wake``)
 Every grant with lead at least the warm-up   Random grant trains in doze and full power,
 has the transmitter enabled by its start     reachable grants counted against the same
                                              lead rule and not served counted; must be 0
@@ -100,8 +103,11 @@ Sleep            Cyclic sleep in all three builds, watchful sleep over four inte
                  200 ms sleeps at ±150 ppm, the superframe count wrapping during a
                  sleep, the oscillator dying mid-sleep, sleep right after reset at
                  ±150 ppm, repeated sleeps with main-clock error, each domain's reset
-                 alone in mid-sleep and mid-arm, a short main reset, and the
-                 estimator's settling at the top level
+                 alone in mid-sleep and mid-arm, a short main reset, the
+                 estimator's settling at the top level, the oscillator stopping
+                 in each receiver-off and listen state and during an arm transfer,
+                 the oscillator starting long after the main reset, and, in the
+                 ``wrap`` build, a sleep and the estimator across the local time wrap
 Estimator unit   Steps, acquisition, outliers and re-initialization, lock rules,
                  ratio load, wakes with main-clock error, wander over 52 sleeps
 Timebase core    The 200 ms sweep, superframe wrap, resets of either side, the
@@ -137,34 +143,34 @@ Each cover point is one or more cover properties, bound into the top level from
 the engine, the sequencer and negotiation, never a unit's internal state.
 Names below stand for a group: ``state_*_c`` is one property per engine state.
 
-==========================================  ==============================  ================================
-Cover point                                 Test                            Cover properties
-==========================================  ==============================  ================================
-Every engine state entered                  ``ctl_soak``,                   ``state_*_c``
-                                            ``sleep_watchful``
-Every wake cause recorded                   ``ctl_wake_sleep``              ``cause_*_c``
-Revoke and aware expiry in one cycle        ``ctl_revoke_at_expiry``        ``revoke_at_expiry_c``
-Reversal of a domain in flight              ``ctl_powerdown_traffic``       ``reversal_raise_c``,
-                                                                            ``reversal_lower_c``
-Timeout and dropped acknowledgment per      ``ctl_ack_faults``              ``timeout_*_c``, ``drop_*_c``
-kind
-Retry limit reached                         ``ctl_retry_exhausted``         ``retry_c``, ``retry_limit_c``
-Supersede of a request in flight            ``ctl_revoke_request``          ``supersede_c``
-Every miss reason                           ``grant_order``,                ``miss_*_c``
-                                            ``grant_sync_loss``
-TX reversal in mid power-down before a      ``grant_tx_ready_reversal``     ``tx_reversal_power_down_c``
-grant
-Reset of each domain under traffic          ``ctl_reset_ports_main``,       ``main_reset_under_traffic_c``,
-                                            ``ctl_reset_ports_sleep``       ``sleep_reset_under_traffic_c``
-Each release order at power-up              ``ctl_powerup_*``               ``powerup_*_c``
-Grant queue full                            ``grant_backpressure``          ``grant_queue_full_c``
-Local time wrap                             ``grant_time_wrap``             ``local_time_wrap_c``
-Superframe count wrap in a sleep            ``sleep_sfc_wrap``              ``sfc_wrap_in_sleep_c``
-Oscillator stop and restart                 ``sleep_osc_dies``              ``osc_stop_c``, ``osc_restart_c``
-Timed wake before entry (re-arm)            ``ctl_review_late_ack``         ``timed_wake_before_entry_c``,
-                                                                            ``rearm_after_early_wake_c``
-Outlier run re-initialization               ``unit_estimator_outlier``      ``outlier_c``, ``outlier_reinit_c``
-==========================================  ==============================  ================================
+================================================  ==========================================  ================================
+Cover point                                       Test                                        Cover properties
+================================================  ==========================================  ================================
+Every engine state entered                        ``ctl_soak``, ``sleep_watchful``            ``state_*_c``
+Every wake cause recorded                         ``ctl_wake_sleep``                          ``cause_*_c``
+Revoke and aware expiry in one cycle              ``ctl_revoke_at_expiry``                    ``revoke_at_expiry_c``
+Reversal of a domain in flight                    ``ctl_powerdown_traffic``                   ``reversal_raise_c``,
+                                                                                              ``reversal_lower_c``
+Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``                          ``timeout_*_c``, ``drop_*_c``
+Retry limit reached                               ``ctl_retry_exhausted``                     ``retry_c``, ``retry_limit_c``
+Supersede of a request in flight                  ``ctl_revoke_request``                      ``supersede_c``
+Every miss reason                                 ``grant_order``, ``grant_sync_loss``        ``miss_*_c``
+TX reversal in mid power-down before a grant      ``grant_tx_ready_reversal``                 ``tx_reversal_power_down_c``
+Reset of each domain under traffic                ``ctl_reset_ports_main``,                   ``main_reset_under_traffic_c``,
+                                                  ``ctl_reset_ports_sleep``                   ``sleep_reset_under_traffic_c``
+Each release order at power-up                    ``ctl_powerup_*``                           ``powerup_*_c``
+Grant queue full                                  ``grant_backpressure``                      ``grant_queue_full_c``
+Local time wrap                                   ``grant_time_wrap``, ``sleep_time_wrap``,   ``local_time_wrap_c``
+                                                  ``sleep_est_time_wrap``
+Sleep oscillator starting after the main reset    ``sleep_late_osc_start``                    none yet
+Superframe count wrap in a sleep                  ``sleep_sfc_wrap``                          ``sfc_wrap_in_sleep_c``
+Oscillator stop and restart                       ``sleep_osc_dies``                          ``osc_stop_c``, ``osc_restart_c``
+Oscillator stop in each sleep state and mid-arm   ``sleep_osc_stop_wake``                     none yet
+Arm made after a late acknowledgment              ``ctl_review_late_ack``                     ``timed_wake_before_entry_c``,
+                                                                                              ``rearm_after_early_wake_c``
+Sleep reset between arm and entry                 ``ctl_review_late_ack_sleep_reset``         none yet
+Outlier run re-initialization                     ``unit_estimator_outlier``                  ``outlier_c``, ``outlier_reinit_c``
+================================================  ==========================================  ================================
 
 A wake cause counts as recorded when the engine's cause output takes that
 value or the engine enters active-held with it. The aware timer for

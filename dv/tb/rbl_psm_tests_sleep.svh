@@ -18,6 +18,15 @@ localparam real SLEEP_CYCLES_PER_US = 622.08;
 localparam real SLEEP_TICK_CYCLES = 18_984.375;
 localparam real SLEEP_HZ_NOMINAL = 32_768.0;
 
+// The armed flag rises on the 3rd or 4th tick after the request, so an entry
+// follows the request by more than 2 and at most 4 ticks
+localparam real SLEEP_ARM_TICKS_MIN = 2.0;
+localparam real SLEEP_ARM_TICKS_MAX = 4.0;
+
+// Stopped oscillator, from the cycle the watchdog reaches its threshold
+localparam int SLEEP_STOP_ENGINE_CYCLES = 2;
+localparam int SLEEP_STOP_REQUEST_CYCLES = 3;
+
 // ---------------------------------------------------------------------------
 // Drift model: the oscillator's law and the OLT frames
 
@@ -210,6 +219,156 @@ task automatic sleep_wait_wake(input longint limit, input string what);
   wait_what = what;
   @(sleep_woke);
   wait_deadline = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Stopped oscillator: the wake cause is the cycle in which the watchdog,
+// counting main cycles from the stamp of the last tick, reaches WDOG.THRESH
+
+longint osc_stop_watch_from = -1;
+longint osc_stop_first_rise = -1;
+longint osc_stop_first_move = -1;
+psm_state_e osc_stop_first_state = ST_ACTIVE_HELD;
+logic [NUM_DOMAINS-1:0] osc_stop_req_prev = '0;
+psm_state_e osc_stop_state_prev = ST_ACTIVE_HELD;
+
+// A change seen at an edge was made at the edge before it
+always @(posedge clk) begin
+  if (osc_stop_watch_from >= 0 && cyc - 1 >= osc_stop_watch_from) begin
+    if (osc_stop_first_rise < 0 && (pwr_req & ~osc_stop_req_prev) != 0) osc_stop_first_rise = cyc - 1;
+    if (osc_stop_first_move < 0 && state != osc_stop_state_prev) begin
+      osc_stop_first_move  = cyc - 1;
+      osc_stop_first_state = state;
+    end
+  end
+  osc_stop_req_prev   = pwr_req;
+  osc_stop_state_prev = state;
+end
+
+// Stop the oscillator after its next rising edge and measure the first rise
+// of o_pwr_req from the watchdog threshold. The stop lands on the falling
+// edge half a tick later, so the rising edge is the last tick. An edge lies
+// between main edges E and E + 1 and is stamped at edge E + 3, and the
+// counter restarts from 0 a cycle later, so it reaches WDOG.THRESH at edge
+// E + 4 + WDOG.THRESH.
+task automatic sleep_osc_stop_latency(input psm_state_e where, input string what, output int latency);
+  longint last_edge;
+  longint threshold_cycle;
+  longint deadline;
+  @(posedge sleep_clk);
+  last_edge = cyc;
+  u_osc.stop();
+  if (state != where) tb_fail($sformatf("%s: oscillator stopped in %s, not %s", what, state.name(), where.name()));
+  threshold_cycle = last_edge + 4 + longint'(RST_WDOG_THRESH);
+  osc_stop_first_rise = -1;
+  osc_stop_first_move = -1;
+  osc_stop_watch_from = last_edge;
+  deadline = threshold_cycle + 2_000;
+  wait_cycles(threshold_cycle - 64 - cyc);
+  while (osc_stop_first_rise < 0 && cyc < deadline) @(posedge clk);
+  osc_stop_watch_from = -1;
+  $display("%s: last tick edge in cycle %0d, watchdog threshold %0d, engine left %s at %0d for %s, first request rise at %0d",
+           what, last_edge, threshold_cycle, where.name(), osc_stop_first_move, osc_stop_first_state.name(),
+           osc_stop_first_rise);
+  if (osc_stop_first_rise < 0)
+    tb_fail($sformatf("%s: no power request rose within 2000 cycles of the watchdog threshold", what));
+  latency = int'(osc_stop_first_rise - threshold_cycle);
+  metric($sformatf("wake_latency_%s", what), $sformatf("%0d", latency));
+  if (osc_stop_first_move < 0) tb_fail($sformatf("%s: engine stayed in %s", what, where.name()));
+  if (osc_stop_first_move < threshold_cycle)
+    tb_fail($sformatf("%s: engine left %s %0d cycles before the watchdog threshold", what, where.name(),
+                      threshold_cycle - osc_stop_first_move));
+  if (osc_stop_first_state != ST_ACTIVE_HELD)
+    tb_fail($sformatf("%s: stopped oscillator moved the engine to %s", what, osc_stop_first_state.name()));
+  if (latency < 0 || latency > 6)
+    tb_fail($sformatf("%s: first power request %0d cycles after the watchdog threshold, the bound is 6", what,
+                      latency));
+  if (osc_stop_first_move - threshold_cycle != SLEEP_STOP_ENGINE_CYCLES)
+    tb_fail($sformatf("%s: engine in active-held %0d cycles after the watchdog threshold, the specification gives %0d",
+                      what, osc_stop_first_move - threshold_cycle, SLEEP_STOP_ENGINE_CYCLES));
+  if (latency != SLEEP_STOP_REQUEST_CYCLES)
+    tb_fail($sformatf("%s: first power request %0d cycles after the watchdog threshold, the specification gives %0d",
+                      what, latency, SLEEP_STOP_REQUEST_CYCLES));
+endtask
+
+// ---------------------------------------------------------------------------
+// Wake latency in cyclic sleep: timed wake, timebase fault, and the local and
+// forced causes with every domain off
+
+// The timebase fault leaves the estimator, oscillator-fault and phase figures
+// to the timekeeping tests
+function automatic void timebase_disturbed();
+  hint_tb_fault = XX;
+  rbl_psm_model_counter_unknown(model, CNT_OSC_FAULT);
+  rbl_psm_model_counter_unknown(model, CNT_EST_OUTLIER);
+  rbl_psm_model_irq_unknown(model, IRQ_OSC_FAULT);
+  rbl_psm_model_irq_unknown(model, IRQ_EST_REINIT);
+  rbl_psm_model_ratio_unknown(model);
+endfunction
+
+task automatic test_wake_sleep();
+  string causes[$];
+  causes = '{"timed_wake", "traffic", "forced", "timebase_reset", "timed_wake", "timebase_stop", "traffic"};
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(2));
+  reg_write(ADDR_T_LISTEN, 32'd1);
+  reg_write(ADDR_IRQ_ENABLE, 32'h0F);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b111);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+
+  foreach (causes[i]) begin
+    longint cause_cycle;
+    wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, {"asleep before ", causes[i]});
+    case (causes[i])
+      "timed_wake": begin
+        wait_state(ST_LISTEN, 4 * FRAME_CYCLES, "timed wake");
+        // the cause is the sleep-clock edge on which the core fired
+        cause_cycle = last_sleep_edge_cycle;
+        wait_rise(cause_cycle, "timed_wake", 0);
+      end
+      "traffic": begin
+        wait_pwr_settled(20_000);
+        @(posedge clk);
+        set_occ(0, 16'd200);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "traffic_asleep", 4);
+        wait_cycles(4);
+        clear_occ();
+      end
+      "forced": begin
+        logic [TAG_W-1:0] tag;
+        wait_pwr_settled(20_000);
+        tag = TAG_W'(grant_tag_next++);
+        @(negedge clk);
+        grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
+        @(posedge clk iff grant_valid === 1'b1);
+        cause_cycle = cyc - 1;
+        wait_rise(cause_cycle, "forced_asleep", 3);
+      end
+      "timebase_reset": begin
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b0;
+        @(posedge sleep_clk);
+        cause_cycle = cyc;
+        wait_rise(cause_cycle, "timebase_sleep_reset", 0);
+        @(posedge sleep_clk);
+        #1 sleep_rst_n = 1'b1;
+      end
+      "timebase_stop": begin
+        int latency;
+        wait_pwr_settled(20_000);
+        timebase_disturbed();
+        rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
+        sleep_osc_stop_latency(ST_ASLEEP, "timebase_stop", latency);
+        u_osc.restart();
+      end
+      default: ;
+    endcase
+    wait_pwr_settled(40_000);
+  end
+  finish_control_test();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -696,6 +855,427 @@ task automatic test_sleep_est_settle(input real offset, input real step);
   if (failures != "") tb_fail(failures);
 endtask
 
+// Wake on a stopped oscillator in every place the watchdog can meet: asleep
+// and watch-off with every domain down, listen and watch-on after the relock
+// with the transmitter off, and watch-on while the next arm is crossing
+task automatic sleep_osc_restart();
+  u_osc.restart();
+  repeat (int'(RST_WDOG_RUN) + 2) @(posedge sleep_clk);
+endtask
+
+// In watch-on after the relock, hold the next arm back with a grant and
+// return the cycle in which its burst ends. The engine may arm only from
+// then on, because a queued grant or a burst in progress blocks the arm.
+task automatic sleep_watch_on_burst(input int t_listen, output longint burst_end);
+  logic [TAG_W-1:0] tag;
+  logic [TIME_W-1:0] start;
+  wait_state(ST_WATCH_ON, 40 * FRAME_CYCLES, "watch-on");
+  wait_sync(4 * FRAME_CYCLES);
+  tag = TAG_W'(grant_tag_next++);
+  start = local_time + TIME_W'(t_listen * FRAME_CYCLES + FRAME_CYCLES / 2);
+  grant_send(start, 17'd2_000, 1'b0, tag);
+  wait (signed'(local_time - (start + 32'd2_000)) >= 0);
+  burst_end = cyc;
+  check(state == ST_WATCH_ON, $sformatf("left watch-on for %s before the burst ended", state.name()));
+endtask
+
+task automatic test_sleep_osc_stop_wake();
+  int latency;
+  int worst;
+  longint burst_end;
+  real tick_cycles;
+  sleep_set_osc(-70.0, 0.0);
+  sleep_start(.t_lowpower(6), .t_listen(4), .t_sleep(6));
+  worst = 0;
+
+  // Asleep, every domain down
+  sleep_enter(MODE_CYCLIC, 8_000_000, "cyclic entry");
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_ASLEEP, "osc_stop_asleep", latency);
+  worst = latency > worst ? latency : worst;
+  sleep_osc_restart();
+
+  // Listen, receiver in sync and the transmitter off
+  wait_state(ST_LISTEN, 60 * FRAME_CYCLES, "listen after the restart");
+  wait_sync(4 * FRAME_CYCLES);
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_LISTEN, "osc_stop_listen", latency);
+  worst = latency > worst ? latency : worst;
+
+  // Watch-off, every domain down. CTRL.MODE is read in active-free, where
+  // the engine waits for the fault to clear and the lock to return.
+  reg_write(ADDR_T_LOWPOWER, 32'd1000);
+  reg_write(ADDR_T_LISTEN, 32'd2);
+  reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_WATCH));
+  sleep_osc_restart();
+  wait_state(ST_WATCH_OFF, 60 * FRAME_CYCLES, "watch-off after the restart");
+  wait_pwr_settled(40_000);
+  sleep_osc_stop_latency(ST_WATCH_OFF, "osc_stop_watch_off", latency);
+  worst = latency > worst ? latency : worst;
+  sleep_osc_restart();
+
+  // The arm from watch-on: first check that it goes out when the burst ends,
+  // by the entry 2 to 4 ticks later, then stop the oscillator one edge into
+  // the transfer, before the core can complete it
+  tick_cycles = SLEEP_TICK_CYCLES / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
+  sleep_watch_on_burst(2, burst_end);
+  wait_state(ST_WATCH_OFF, 4 * FRAME_CYCLES, "watch-off after the burst");
+  @(negedge clk);
+  metric("arm_to_watch_off_cycles", $sformatf("%0d", sleep_entry_cycle - burst_end));
+  check(sleep_entry_cycle - burst_end >= longint'(SLEEP_ARM_TICKS_MIN * tick_cycles) &&
+        sleep_entry_cycle - burst_end <= longint'(SLEEP_ARM_TICKS_MAX * tick_cycles) + 64,
+        $sformatf("watch-off %0d cycles after the burst end, the arm takes 3 to 4 ticks",
+                  sleep_entry_cycle - burst_end));
+  sleep_watch_on_burst(2, burst_end);
+  wait_cycles(16);
+  sleep_osc_stop_latency(ST_WATCH_ON, "osc_stop_arm_transfer", latency);
+  worst = latency > worst ? latency : worst;
+  metric("wake_latency_osc_stop_worst", $sformatf("%0d", worst));
+endtask
+
+// ---------------------------------------------------------------------------
+// Late acknowledgment of the sleep request
+
+// Sleep acknowledgments taken at the OLT port
+longint olt_sleep_ack_cycle = -1;
+int     olt_sleep_acks = 0;
+
+always @(posedge clk)
+  if (olt_valid === 1'b1 && olt_ready === 1'b1 && olt_event == OLT_ACK && olt_ack_type == REQ_SLEEP) begin
+    olt_sleep_ack_cycle = cyc;
+    olt_sleep_acks++;
+  end
+
+// From sleep-aware, wait for the next sleep acknowledgment at the port while
+// reading STATUS, and fail on an armed flag seen before it
+task automatic late_ack_wait(input int acks_before, input string what);
+  logic [31:0] status;
+  wait_deadline = cyc + 12 * FRAME_CYCLES;
+  wait_what = {what, ": sleep acknowledgment"};
+  while (olt_sleep_acks == acks_before) begin
+    sleep_read_status(status);
+    if (olt_sleep_acks == acks_before && status[11])
+      tb_fail($sformatf("%s: armed flag set in %s before the acknowledgment", what, state.name()));
+    wait_cycles(400);
+  end
+  wait_deadline = 0;
+endtask
+
+// The arm goes out once the acknowledgment acts, so the entry follows it by
+// the transfer (2 to 4 ticks), and the timed wake by the interval less its
+// lead, up to a tick late
+task automatic late_ack_check(input longint ack_cycle, input int frames, input string what);
+  logic [31:0] status;
+  longint entry;
+  longint expected;
+  real tick_cycles;
+  tick_cycles = SLEEP_TICK_CYCLES / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
+  wait_state(ST_ASLEEP, 4 * FRAME_CYCLES, {what, ": entry after the acknowledgment"});
+  @(negedge clk);
+  entry = sleep_entry_cycle;
+  sleep_read_status(status);
+  check(status[11], {what, ": asleep without the armed flag"});
+  metric({what, "_ack_to_entry_cycles"}, $sformatf("%0d", entry - ack_cycle));
+  check(entry - ack_cycle >= longint'(SLEEP_ARM_TICKS_MIN * tick_cycles) &&
+        entry - ack_cycle <= longint'(SLEEP_ARM_TICKS_MAX * tick_cycles) + 64,
+        $sformatf("%s: entry %0d cycles after the acknowledgment, the arm takes 3 to 4 ticks", what,
+                  entry - ack_cycle));
+  sleep_wait_wake(longint'(frames + 2) * FRAME_CYCLES, {what, ": timed wake"});
+  check(state == ST_LISTEN, $sformatf("%s: timed wake went to %s", what, state.name()));
+  expected = ack_cycle + longint'(frames) * FRAME_CYCLES - longint'(sleep_wake_lead(frames));
+  metric({what, "_wake_after_point_cycles"}, $sformatf("%0d", sleep_wake_cycle - expected));
+  check(sleep_wake_cycle >= expected - 16 && sleep_wake_cycle <= expected + longint'(tick_cycles) + 32,
+        $sformatf("%s: timed wake %0d cycles from the point of an arm made at the acknowledgment", what,
+                  sleep_wake_cycle - expected));
+  sleep_wait_relock(4 * FRAME_CYCLES, {what, ": relock"});
+  sleep_check_interval(frames, what);
+  metric({what, "_phase_at_wake_cycles"}, $sformatf("%.1f", sleep_relock_error));
+endtask
+
+// Two unanswered sends and a retry interval of 2 frames put the acknowledgment
+// more than 3 frames after the aware entry, past the early-wake point that an
+// arm made at the entry would have had
+task automatic late_ack_start(output longint aware_cycle);
+  start_up(.t_hold(0), .t_aware(0), .t_lowpower(3), .retry_interval(2), .retry_limit(3));
+  sleep_model_frames();
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b111);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  u_olt.ignore_next[REQ_SLEEP] = 2;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_SLEEP_AWARE, 8 * FRAME_CYCLES, "sleep-aware");
+  @(negedge clk);
+  aware_cycle = last_state_change_cycle;
+endtask
+
+task automatic test_review_late_ack();
+  longint aware_cycle;
+  longint ack_cycle;
+  int acks;
+  acks = olt_sleep_acks;
+  late_ack_start(aware_cycle);
+  late_ack_wait(acks, "late acknowledgment");
+  ack_cycle = olt_sleep_ack_cycle;
+  metric("aware_to_ack_cycles", $sformatf("%0d", ack_cycle - aware_cycle));
+  check(ack_cycle - aware_cycle > 3 * FRAME_CYCLES - longint'(sleep_wake_lead(3)),
+        "acknowledgment before the early-wake point of an arm made at the aware entry");
+  late_ack_check(ack_cycle, 3, "late_ack");
+
+  // The next interval is armed again from sleep-aware after listen
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "second entry");
+  sleep_one_interval(3, "late_ack_second");
+  set_occ(0, 16'd200);
+  wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  clear_occ();
+  wait_pwr_settled(40_000);
+  finish_control_test();
+endtask
+
+// The sleep domain resets after the late acknowledgment, while the arm is
+// crossing: no entry on the lost arm, a timebase wake, and a checked sleep on
+// the arm made once the core is back and the estimator has locked again
+task automatic test_review_late_ack_sleep_reset();
+  logic [31:0] data;
+  longint aware_cycle;
+  longint ack_cycle;
+  int acks;
+  int unsigned held_visits;
+  acks = olt_sleep_acks;
+  late_ack_start(aware_cycle);
+  late_ack_wait(acks, "late acknowledgment");
+  ack_cycle = olt_sleep_ack_cycle;
+
+  // 32 cycles after the acknowledgment the arm is out. The reset is applied
+  // just after the next sleep edge, so the core sees at most one edge of the
+  // transfer before it.
+  wait_cycles(32);
+  timebase_disturbed();
+  sleep_intervals = 0;
+  held_visits = state_visits[ST_ACTIVE_HELD];
+  @(posedge sleep_clk);
+  metric("ack_to_sleep_reset_cycles", $sformatf("%0d", cyc - ack_cycle));
+  #1 sleep_rst_n = 1'b0;
+  repeat (2) @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  wait_deadline = cyc + 200_000;
+  wait_what = "timebase wake after the sleep reset";
+  wait (state_visits[ST_ACTIVE_HELD] != held_visits);
+  wait_deadline = 0;
+  check(sleep_intervals == 0, "entered a receiver-off state on the arm lost to the sleep reset");
+  wait_cycles(64);
+  sleep_peek(ADDR_CAUSE, data);
+  check(data[2:0] == CAUSE_TIMEBASE, $sformatf("wake cause %0d after the sleep reset, expected timebase", data[2:0]));
+  sleep_read_status(data);
+  check(!data[11], "armed flag set after the sleep reset");
+
+  // The engine goes back to sleep-aware by itself once the lock returns
+  acks = olt_sleep_acks;
+  wait_state(ST_SLEEP_AWARE, 200 * FRAME_CYCLES, "sleep-aware after the sleep reset");
+  late_ack_wait(acks, "acknowledgment after the sleep reset");
+  late_ack_check(olt_sleep_ack_cycle, 3, "after_sleep_reset");
+  check(sleep_intervals == 1, "one receiver-off interval for the arm after the sleep reset");
+  set_occ(0, 16'd200);
+  wait_state(ST_ACTIVE_FREE, 40_000, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
+  clear_occ();
+  wait_pwr_settled(40_000);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Local time wrap, in the test build that starts the local time near it
+
+// Wait until the local time is a given number of cycles before its wrap
+task automatic sleep_wait_before_wrap(input longint cycles_before);
+  longint to_go;
+  to_go = (longint'(1) << 32) - longint'(local_time) - cycles_before;
+  if (to_go < 0) tb_fail($sformatf("local time 0x%08h is already within %0d cycles of its wrap", local_time,
+                                   cycles_before));
+  wait_cycles(to_go);
+endtask
+
+task automatic sleep_read_outliers(output logic [31:0] count);
+  sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_EST_OUTLIER), count);
+endtask
+
+// A cyclic sleep whose receiver-off interval spans the wrap, with the main
+// clock off while the receiver is. Then the phase at the wake, the ratio
+// after the wake correction (whose frame-grid fold spans the wrap) and a
+// second sleep armed after the wrap.
+task automatic test_sleep_time_wrap();
+  logic [31:0] data;
+  logic [31:0] outliers;
+  logic [31:0] entry_time;
+  logic [31:0] wake_time;
+  real ppm;
+  sleep_set_osc(-120.0, 0.5);
+  sleep_start(.t_lowpower(24), .default_lock(1'b1));
+  main_ppm_oos = 80.0;
+  sleep_wait_before_wrap(8 * FRAME_CYCLES);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_before_sleep", $sformatf("%.3f", ppm));
+  sleep_read_outliers(outliers);
+
+  sleep_enter(MODE_CYCLIC, 8 * FRAME_CYCLES, "cyclic entry before the wrap");
+  entry_time = local_time;
+  sleep_one_interval(24, "interval across the wrap");
+  wake_time = local_time;
+  $display("receiver off from local time 0x%08h to 0x%08h", entry_time, wake_time);
+  check(entry_time > 32'hF000_0000 && wake_time < 32'h1000_0000, "receiver-off interval spans the local time wrap");
+  metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+
+  // The wake correction lands about 106 cycles after the first in-sync strobe
+  wait_cycles(2_000);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_after_wake", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off after the wake across the wrap", ppm));
+  sleep_read_status(data);
+  check(data[9], "estimator lock kept over the wake across the wrap");
+
+  // A second interval, armed and anchored after the wrap
+  wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "cyclic entry after the wrap");
+  sleep_one_interval(24, "interval after the wrap");
+  metric("phase_at_second_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+  sleep_read_outliers(data);
+  check(data == outliers, $sformatf("%0d estimator outliers counted across the wrap", data - outliers));
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_EST_REINIT], "estimator re-initialized across the wrap");
+endtask
+
+// The estimator in sync across the wrap: the error of every frame from 16
+// before to 16 after it, no outlier, the lock kept, and the ratio within
+// 2 ppm of the truth on both sides
+task automatic test_sleep_est_time_wrap();
+  logic [31:0] data;
+  logic [31:0] outliers;
+  logic [31:0] time_prev;
+  real ppm;
+  int worst_before;
+  int worst_after;
+  int err;
+  bit wrapped;
+  sleep_set_osc(75.0, 0.0);
+  sleep_start(.t_lowpower(40), .default_lock(1'b1));
+  sleep_wait_before_wrap(16 * FRAME_CYCLES + FRAME_CYCLES / 2);
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_before_wrap", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off before the wrap", ppm));
+  sleep_read_outliers(outliers);
+  worst_before = 0;
+  worst_after = 0;
+  wrapped = 1'b0;
+  time_prev = local_time;
+  for (int frame = 0; frame < 32; frame++) begin
+    wait_frame(64);
+    if (local_time < time_prev) wrapped = 1'b1;
+    time_prev = local_time;
+    sleep_peek(ADDR_EST_ERR, data);
+    err = $signed(data);
+    err = err < 0 ? -err : err;
+    if (!wrapped && err > worst_before) worst_before = err;
+    if (wrapped && err > worst_after) worst_after = err;
+    if (err > int'(RST_OUTLIER_THRESH))
+      tb_fail($sformatf("estimator error %0d cycles at local time 0x%08h, %s the wrap", $signed(data), local_time,
+                        wrapped ? "after" : "before"));
+  end
+  check(wrapped, "local time wrapped during the 32 frames");
+  metric("worst_error_before_wrap_cycles", $sformatf("%0d", worst_before));
+  metric("worst_error_after_wrap_cycles", $sformatf("%0d", worst_after));
+  sleep_read_outliers(data);
+  check(data == outliers, $sformatf("%0d estimator outliers counted across the wrap", data - outliers));
+  sleep_read_status(data);
+  check(data[9], "estimator lock kept across the wrap");
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_EST_REINIT], "estimator re-initialized across the wrap");
+  sleep_ratio_ppm(ppm);
+  metric("ratio_ppm_after_wrap", $sformatf("%.3f", ppm));
+  check(abs_real(ppm) <= 2.0, $sformatf("ratio %.3f ppm off after the wrap", ppm));
+endtask
+
+// ---------------------------------------------------------------------------
+// Power-up with the sleep oscillator starting late
+
+// The main domain comes up and syncs long before the oscillator's first edge,
+// with the sleep reset held until two edges after it. Nothing from the core
+// may be used before then: no fault, no lock, and cyclic sleep closed. After
+// it the block must link, lock and sleep with the phase in target.
+task automatic test_sleep_late_osc_start();
+  logic [31:0] data;
+  real    start_ps;
+  longint start_cycle;
+  longint release_cycle;
+  longint frames_at_start;
+  int unsigned aware_visits;
+  int unsigned oos_reads;
+
+  // The first edge would come 15 us into the run, so this goes first
+  start_ps = 1.5e9;
+  u_osc.start_late(start_ps);
+  u_osc.set_offset_ppm(-135.0);
+  u_osc.set_wander_ppm_per_s(0.8);
+  model_on = 1'b0;
+
+  // Main reset released at once, the sleep reset held
+  rst_n <= 1'b0;
+  sleep_rst_n = 1'b0;
+  u_framer.sfc0 = 64'($urandom) << 8;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_cycle = cyc;
+  u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
+  sleep_model_frames();
+  wait_sync(400_000);
+  reg_write(ADDR_T_HOLD, 32'd0);
+  reg_write(ADDR_T_AWARE, 32'd1);
+  reg_write(ADDR_T_LOWPOWER, 32'd40);
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+    reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'd600);
+  end
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b110);
+  restart_hold();
+  reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_CYCLIC));
+  aware_visits = state_visits[ST_SLEEP_AWARE];
+
+  // Until the oscillator starts, the main side runs alone
+  oos_reads = 0;
+  while ($realtime < start_ps - 20.0 * MAIN_PERIOD_PS * SLEEP_TICK_CYCLES / 10.0) begin
+    sleep_read_status(data);
+    check(!data[12], "timebase fault before the oscillator started");
+    check(!data[9], "estimator locked before the oscillator started");
+    check(!data[10] || rx_sync === 1'b1, "prediction valid before the oscillator started");
+    oos_reads++;
+    wait_cycles(FRAME_CYCLES / 4);
+  end
+  check(u_osc.tick_count == 0, "sleep clock edge before the late start");
+  check(state_visits[ST_SLEEP_AWARE] == aware_visits, "cyclic sleep opened before the oscillator started");
+  check(state == ST_ACTIVE_FREE, $sformatf("engine in %s before the oscillator started", state.name()));
+  check(&pwr_req === 1'b1, "power requests not all up before the oscillator started");
+  frames_at_start = u_framer.frames_sent;
+  metric("status_reads_before_start", $sformatf("%0d", oos_reads));
+
+  // First edges, then the sleep reset ends
+  @(posedge sleep_clk);
+  start_cycle = cyc;
+  @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  metric("first_edge_after_main_reset_us", $sformatf("%.1f", real'(start_cycle - release_cycle) / SLEEP_CYCLES_PER_US));
+
+  // Link, lock and a checked cyclic sleep
+  wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the late start");
+  metric("frames_from_start_to_entry", $sformatf("%0d", u_framer.frames_sent - frames_at_start));
+  sleep_one_interval(40, "first interval after the late start");
+  metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
+  sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_OSC_FAULT), data);
+  check(data == 0, $sformatf("%0d oscillator faults counted for a late start", data));
+  sleep_peek(ADDR_IRQ_STATUS, data);
+  check(!data[IRQ_OSC_FAULT], "oscillator fault interrupt for a late start");
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -715,6 +1295,11 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_reset_main_short": test_sleep_reset_main(100);
     "sleep_est_settle_pos150": test_sleep_est_settle(150.0, -50.0);
     "sleep_est_settle_neg150": test_sleep_est_settle(-150.0, 50.0);
+    "sleep_osc_stop_wake": test_sleep_osc_stop_wake();
+    "ctl_review_late_ack_sleep_reset": test_review_late_ack_sleep_reset();
+    "sleep_time_wrap": test_sleep_time_wrap();
+    "sleep_est_time_wrap": test_sleep_est_time_wrap();
+    "sleep_late_osc_start": test_sleep_late_osc_start();
     default: known = 1'b0;
   endcase
 endtask
