@@ -124,15 +124,18 @@ def main():
           f"{totals[2]:5}/{totals[3]:<5} {branch_pc:5.1f}%")
     print(f"COVERAGE lines {line_pc:.1f}% branches {branch_pc:.1f}% (target {TARGET:.0f}%)")
     if below:
-        print("below target: " + " ".join(below))
+        print("files below target: " + " ".join(below))
+    failed = line_pc < TARGET or branch_pc < TARGET
+    if failed:
+        print("total below target")
 
     for path, numbers in excluded.items():
-        stale = [n for n in numbers if (path, n) not in used_exclusions]
-        if stale:
-            print(f"exclusion matches no point: {path} {compact(sorted(stale))}")
+        for reason in set(numbers.values()):
+            lines = [n for n, why in numbers.items() if why == reason]
+            if not any((path, n) in used_exclusions for n in lines):
+                print(f"exclusion matches no point: {path} {compact(sorted(lines))}")
 
     # Cover points
-    failed = False
     if not covers:
         print("no cover points in the coverage data")
         return 1
