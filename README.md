@@ -108,7 +108,8 @@ Each item names what fails or is missing and why. Runs that fail stand in
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Timing | The synthesis tool meets 622.08 MHz by its layout estimate with 3 ps to spare, but its timing report before repair shows −251 ps on register-block counters, the estimator's error register and the grant scheduler's offsets. Place and route has not been run. |
 | Release steps not run | `make pnr`, the equivalence check of a routed netlist, the gate-level test and the start-from-X check of the synthesized netlist do not exist yet. |
-| Coverage | Line, branch and cover-point coverage are not measured yet (no `make coverage`). The cover points are listed in the test plan. |
-| CI time | The test suite alone took 5 minutes on eight cores (24 CPU-minutes), so the CI run (lint, design check, tests, proofs, mutants) takes well over the ten-minute aim on two cores. The sleep tests dominate. |
+| Coverage | `make coverage` measured 96.4 % of the RTL lines (713 of 740) and 96.1 % of its branches (548 of 570), against a goal of 90 % each, with 47 of 53 cover points hit. The run covered 75 of the 106 runs of the list: on a loaded machine the remaining sleep runs, grant_time_wrap, the extra soak and train seeds and the failing runs gave no data. The negotiation unit is at 81 % of its lines (requests meeting operational-state loss, a resend or a replaced offer on a stalled port). The six cover points not hit are listed with their reasons in `dv/coverage/exclusions.txt`. |
+| CI time | Verilator builds of the top-level bench take about 5 CPU-minutes each, and the coverage list needs eight builds. The control, grant and unit runs of `make coverage` took 42 CPU-minutes, and a top-level sleep run in Verilator takes several CPU-minutes (up to the 30-minute wall-clock limit on a loaded machine), so CI takes well over half an hour on two cores. |
+| Verilator-only failures | In Verilator, `ctl_reset_ports_main` (default build, seed 2) times out waiting for doze after a main reset, and `ctl_revoke_request` (default, seed 1) sees the request port offer a type the model does not. Both pass in the team simulator, and the first fails the same way from all-zero registers, so the random start state is not the cause. Not yet traced. |
 | Power-up reset order | The testbench holds the main reset until the sleep domain has been reset. The specification does not yet state the power-up reset order. |
 | Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
