@@ -28,7 +28,7 @@ Grant model                     Records, turn-on times, one outcome per record, 
 Drift and phase predictor       True ratio and frame phase in double precision, error bounds
 Sleep oscillator model          Offset, wander, stop and restart in true time (fs precision)
 PMU and optics model            Per-domain lock times, the PMU contract, stuck and dropped
-                                acknowledgments
+                                acknowledgments, the true power state of each domain
 ==============================  ============================================================
 
 True time is simulation time. The main clock runs at 1,607.510288 ps and takes a
@@ -84,16 +84,21 @@ Control          Doze cycle end to end, wake latency in doze and in sleep, revok
                  kind, retries exhausted, every register's reset value, access type
                  and side effect, counter writes against increments, unmapped
                  accesses and byte strobes, main reset in mid-traffic with an access
-                 in the first cycle after it, a random soak against the model, and
-                 the review cases of a late acknowledgment and of a grant queued in
-                 the aware state
+                 in the first cycle after it, each domain's reset alone under
+                 traffic on every port with an access at each port in the first
+                 cycle after it, the three release orders at power-up, a random
+                 soak against the model with gaps and backpressure on every port,
+                 and the review cases of a late acknowledgment and of a grant
+                 queued in the aware state
 Grants           Random trains (the target), leads of warm-up − 1, warm-up and
                  warm-up + guard, forced wake with the queue full, backpressure with
                  the queue full, out-of-order and overlapping records, doze gap gating
                  on both sides of the threshold, receiver sync lost mid-burst, aware
                  expiry during a burst in each mode, a grant queued in the aware
-                 state, a grant accepted while the transmitter powers down, and the
-                 local time wrap under a train
+                 state, a grant accepted while the transmitter powers down, the walk
+                 down reversed by a grant or by a wake with every served start
+                 checked against the PMU's true state, and a random train across
+                 the local time wrap in the wrap build
 Sleep            Cyclic sleep in all three builds, watchful sleep over four intervals,
                  200 ms sleeps at ±150 ppm, the superframe count wrapping during a
                  sleep, the oscillator dying mid-sleep, sleep right after reset at
@@ -132,25 +137,63 @@ caught by its test (``make mutants``). The table and the results are in
 Cover points
 ------------
 
-================================================  ==============================
-Cover point                                       Test
-================================================  ==============================
-Every engine state entered                        ``ctl_soak``, ``sleep_watchful``
-Every wake cause recorded                         ``ctl_wake_sleep``
-Revoke and aware expiry in one cycle              ``ctl_revoke_at_expiry``
-Reversal of a domain in flight                    ``ctl_powerdown_traffic``
-Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``
-Retry limit reached                               ``ctl_retry_exhausted``
-Supersede of a request in flight                  ``ctl_revoke_request``
-Every miss reason                                 ``grant_order``, ``grant_sync_loss``
-Grant queue full                                  ``grant_backpressure``
-Local time wrap                                   ``grant_time_wrap``, ``sleep_time_wrap``,
+Each cover point is one or more cover properties, bound into the top level from
+``dv/tb/rbl_psm_cover.sv`` and into every estimator from
+``dv/tb/rbl_psm_cover_estimator.sv``. They read the ports and the outputs of
+the engine, the sequencer and negotiation, never a unit's internal state.
+Names below stand for a group: ``state_*_c`` is one property per engine state.
+
+================================================  ==========================================  ================================
+Cover point                                       Test                                        Cover properties
+================================================  ==========================================  ================================
+Every engine state entered                        ``ctl_soak``, ``sleep_watchful``            ``state_*_c``
+Every wake cause recorded                         ``ctl_wake_sleep``                          ``cause_*_c``
+Revoke and aware expiry in one cycle              ``ctl_revoke_at_expiry``                    ``revoke_at_expiry_c``
+Reversal of a domain in flight                    ``ctl_powerdown_traffic``                   ``reversal_raise_c``,
+                                                                                              ``reversal_lower_c``
+Timeout and dropped acknowledgment per kind       ``ctl_ack_faults``                          ``timeout_*_c``, ``drop_*_c``
+Retry limit reached                               ``ctl_retry_exhausted``                     ``retry_c``, ``retry_limit_c``
+Supersede of a request in flight                  ``ctl_revoke_request``                      ``supersede_c``
+Every miss reason                                 ``grant_order``, ``grant_sync_loss``        ``miss_*_c``
+TX reversal in mid power-down before a grant      ``grant_tx_ready_reversal``                 ``tx_reversal_power_down_c``
+Reset of each domain under traffic                ``ctl_reset_ports_main``,                   ``main_reset_under_traffic_c``,
+                                                  ``ctl_reset_ports_sleep``                   ``sleep_reset_under_traffic_c``
+Each release order at power-up                    ``ctl_powerup_*``                           ``powerup_*_c``
+Grant queue full                                  ``grant_backpressure``                      ``grant_queue_full_c``
+Local time wrap                                   ``grant_time_wrap``, ``sleep_time_wrap``,   ``local_time_wrap_c``
                                                   ``sleep_est_time_wrap``
-Sleep oscillator starting after the main reset    ``sleep_late_osc_start``
-Superframe count wrap in a sleep                  ``sleep_sfc_wrap``
-Oscillator stop and restart                       ``sleep_osc_dies``
-Oscillator stop in each sleep state and mid-arm   ``sleep_osc_stop_wake``
-Arm made after a late acknowledgment              ``ctl_review_late_ack``
-Sleep reset between arm and entry                 ``ctl_review_late_ack_sleep_reset``
-Outlier run re-initialization                     ``unit_estimator_outlier``
-================================================  ==============================
+Sleep oscillator starting after the main reset    ``sleep_late_osc_start``                    none yet
+Superframe count wrap in a sleep                  ``sleep_sfc_wrap``                          ``sfc_wrap_in_sleep_c``
+Oscillator stop and restart                       ``sleep_osc_dies``                          ``osc_stop_c``, ``osc_restart_c``
+Oscillator stop in each sleep state and mid-arm   ``sleep_osc_stop_wake``                     none yet
+Arm made after a late acknowledgment              ``ctl_review_late_ack``                     ``timed_wake_before_entry_c``,
+                                                                                              ``rearm_after_early_wake_c``
+Sleep reset between arm and entry                 ``ctl_review_late_ack_sleep_reset``         none yet
+Outlier run re-initialization                     ``unit_estimator_outlier``                  ``outlier_c``, ``outlier_reinit_c``
+================================================  ==========================================  ================================
+
+A wake cause counts as recorded when the engine's cause output takes that
+value or the engine enters active-held with it. The aware timer for
+``revoke_at_expiry_c`` is counted in the cover module from the engine's frame
+strobe and ``T_AWARE``, by the timer rules of the specification (Engine
+details). A timeout and a dropped acknowledgment are told apart by whether the
+synchronized acknowledgment had been high since the request rose.
+
+Coverage
+--------
+
+``make coverage`` runs the regression list in Verilator with line, branch and
+user coverage, merges the data of every run over the three builds, the wrap
+build and the unit benches, and counts lines and branches of ``rtl/`` only.
+The goal is 90 % of the lines and 90 % of the branches. A few runs are left
+out because they cannot finish in the coverage build, each with its reason in
+``dv/coverage/skip.list``. Lines that no simulation can execute (a function
+evaluated only at elaboration, say) are listed with their reason in
+``dv/coverage/exclusions.txt``, which is the only place for exclusions. A hole
+is closed with a test, not an exclusion. A cover point that is not hit fails
+``make coverage`` unless the same file lists it with its reason.
+
+The report prints the figures per file and in total and each cover point's
+hit count, and ``build/coverage/holes.txt`` lists the lines and branches
+missed. Every run of ``make coverage`` also starts from random register
+values, as the random-start share of ``make test`` does (``dv/tests/cases/random_init.list``).

@@ -2,6 +2,7 @@
 """Run the regression list: build each bench and build once, run every line, summarize."""
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -14,13 +15,14 @@ BENCHES = [
     ("unit_timebase_core_", "rbl_psm_timebase_core_tb"),
 ]
 TOP_BENCH = "rbl_psm_tb"
+SOURCE_DIRS = ["rtl", "dv/tb", "dv/model"]
 BUILD_PARAMS = {
     "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
     "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1},
     "max": {"GRANT_DEPTH": 32, "NUM_CLASSES": 16, "NUM_DOMAINS": 8, "FRAC_WIDTH": 32, "BUILD": 2},
-    # Test build only: the default build with the local time starting 2^24 cycles before its wrap
+    # Test build only: the default build with the local time starting 2^23 cycles before its wrap
     "wrap": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1,
-             "LOCAL_TIME_START": 4278190080},
+             "LOCAL_TIME_START": 4286578688},
 }
 
 
@@ -45,6 +47,31 @@ def read_list(path, only):
     return runs
 
 
+def read_reasons(path):
+    reasons = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, why = line.partition(" ")
+                    reasons[key] = why.strip()
+    return reasons
+
+
+def source_stamp(command):
+    """Digest of a compile command and of every source it can read."""
+    digest = hashlib.sha256(command.encode())
+    for top in SOURCE_DIRS:
+        for folder, _, names in sorted(os.walk(top)):
+            for name in sorted(names):
+                path = os.path.join(folder, name)
+                digest.update(path.encode())
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
 def fill(template, **values):
     return template.format(**values)
 
@@ -57,14 +84,27 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a build whose command and sources are unchanged")
+    parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
+    parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test>[.<seed>] <reason>")
     args = parser.parse_args()
 
     compile_cmd = os.environ["SIM_COMPILE"]
     run_cmd = os.environ["SIM_RUN"]
     runs = read_list(args.list, args.only)
+    skipped = read_reasons(args.skip)
+    kept = []
+    for build, test, seed in runs:
+        why = skipped.get(f"{build}.{test}.{seed}", skipped.get(f"{build}.{test}"))
+        if why is None:
+            kept.append((build, test, seed))
+        else:
+            print(f"SKIP {build}.{test}.{seed} {why}")
+    runs = kept
     if not runs:
         print("no runs selected")
-        return 1
+        return 0 if args.allow_empty else 1
 
     os.makedirs(args.out, exist_ok=True)
     targets = sorted({(bench_of(test), build) for build, test, _ in runs})
@@ -81,8 +121,17 @@ def main():
         os.makedirs(work, exist_ok=True)
         params = params_of(bench, build)
         cmd = fill(compile_cmd, bench=bench, work=work, params=params)
+        stamp_path = os.path.join(work, "build.stamp")
+        stamp = source_stamp(cmd)
+        if args.reuse and os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
+            return target, 0
+        if os.path.exists(stamp_path):
+            os.remove(stamp_path)
         with open(os.path.join(work, "build.log"), "w") as log:
             result = subprocess.run(cmd, shell=True, stdout=log, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            with open(stamp_path, "w") as handle:
+                handle.write(stamp)
         return target, result.returncode
 
     failed_builds = set()
@@ -100,7 +149,7 @@ def main():
         if (bench, build) in failed_builds:
             return name, False, "build failed", 0.0, []
         cmd = fill(run_cmd, bench=bench, work=work, test=test, seed=seed,
-                   params=params_of(bench, build))
+                   params=params_of(bench, build), name=name)
         start = time.time()
         log_path = os.path.join(args.out, f"{name}.log")
         try:
@@ -121,14 +170,7 @@ def main():
             return name, False, reason, elapsed, metrics
         return name, True, "", elapsed, metrics
 
-    known = {}
-    if args.known and os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    key, _, why = line.partition(" ")
-                    known[key] = why.strip()
+    known = read_reasons(args.known)
 
     results = []
     known_failures = 0
