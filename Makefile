@@ -48,14 +48,14 @@ test:
 	@status=0; \
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
-	  --known dv/tests/cases/known_issues.list --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
+	  --known dv/tests/cases/known_issues.list --simulator $(SIM) --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
 	  --only '$(ONLY)' || status=1; \
 	echo "random initial state"; \
 	mkdir -p $(COVERAGE_OUT)/random-init; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/random-init/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/random_init.list \
-	  --known dv/tests/cases/known_issues.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
+	  --known dv/tests/cases/known_issues.list --simulator verilator --out $(COVERAGE_OUT) --jobs $(JOBS) \
 	  --only '$(ONLY)' --allow-empty --reuse || status=1; \
 	exit $$status
 
@@ -71,7 +71,7 @@ coverage:
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/data/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
-	  --known dv/tests/cases/known_issues.list --skip dv/coverage/skip.list \
+	  --known dv/tests/cases/known_issues.list --simulator verilator --skip dv/coverage/skip.list \
 	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)' --reuse || status=1; \
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat || exit 1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_OUT)/merged.dat \

@@ -84,6 +84,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="")
+    parser.add_argument("--simulator", default="",
+                        help="name of the simulator, for known issues that hold in one only")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build whose command and sources are unchanged")
     parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
@@ -176,7 +178,11 @@ def main():
     known_failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, ok, reason, elapsed, metrics in pool.map(run_one, runs):
-            key = name.rsplit(".", 1)[0]
+            # A known issue names <build>.<test> or one seed of it, and may be limited to
+            # one simulator by a "<simulator>:" prefix
+            keys = [name, name.rsplit(".", 1)[0]]
+            keys = [f"{args.simulator}:{k}" for k in keys] + keys
+            key = next((k for k in keys if k in known), keys[-1])
             status = "PASS" if ok else "FAIL"
             if key in known:
                 status = "KNOWN-FAIL" if not ok else "PASS (listed as a known issue)"
