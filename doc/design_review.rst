@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and were given only the requirements and the plan. Each finding below was
 shown with a failing case. A second reading of the plan later added five more
-cases (S1 to S5). The table keeps the case, its severity, what we changed and
+cases (S1 to S5), and a code review of the finished block with the suite run
+once added the C and T rows. The table keeps the case, its severity, what we changed and
 the test or run that covers it. Test names are those of the regression list,
 and unit tests carry the prefix of their testbench.
 
@@ -152,3 +153,112 @@ Findings
        idle until the core has echoed the low flag for 4 tick increments, and
        the core disarms whenever it sees the flag low.
      - ``sleep_reset_main_short``, ``unit_timebase_core_main_reset``
+   * - C1
+     - ``ctl_wake_sleep`` reported 821 cycles from the watchdog threshold to
+       the first power request after the oscillator stopped, against the
+       6-cycle wake bound. The testbench read the last rise of the power-up
+       walk about 9,300 cycles after the threshold, and took its reference a
+       cycle or two early.
+     - none in the design
+     - The specification names the cycle the cause starts in (the watchdog
+       counter reaching ``WDOG.THRESH``) and gives 3 cycles from it. The
+       testbench catches the first rise cycle by cycle.
+     - ``ctl_wake_sleep``, ``sleep_osc_stop_wake`` (asleep, listen, watch-off
+       and an arm transfer, three builds)
+   * - C2
+     - ``ctl_review_late_ack`` ran into its 40-million-cycle watchdog. Its
+       second round waited for a cumulative acknowledgment count that never
+       reached 3, while the engine went on cycling normally.
+     - none in the design
+     - The test counts acknowledgments per round and checks the arm after the
+       acknowledgment, the wake at that arm's point and the phase at the wake.
+       A sleep reset between arm and entry is a test of its own.
+     - ``ctl_review_late_ack``, ``ctl_review_late_ack_sleep_reset``
+   * - C3
+     - In doze a wake reverses a transmitter domain in mid power-down. Ready
+       was the AND of request and synchronized acknowledgment, so the
+       acknowledgment of the abandoned rise read as ready while the PMU was
+       still powering down, and a grant could be counted served with the
+       transmitter off.
+     - high
+     - Transmitter ready is high only when every TX domain has its request high
+       and has settled (the PMU model idle at the request, the acknowledgment
+       equal to it). No other unit forms a domain's state from levels.
+     - ``grant_tx_ready_reversal`` (default and maximum builds), proof
+       ``tx_ready_up``
+   * - C4
+     - The 32-bit local time wraps every 6.9 s, so about one 200 ms sleep in 35
+       crosses it, but no test could reach the wrap.
+     - medium
+     - The parameter ``LOCAL_TIME_START`` (0 in every shipped build) moves the
+       first value of the local time, and the test build ``wrap`` starts it
+       2^23 cycles before the wrap.
+     - ``grant_time_wrap``, ``sleep_time_wrap``, ``sleep_est_time_wrap`` (wrap
+       build)
+   * - C5
+     - The engine loaded its state timer from the hold-time register during
+       reset, while that register was in reset too, so the first reset edge
+       loaded X.
+     - medium
+     - The state timer resets to 0 and takes the hold time in the first cycle
+       after reset. No other unit loads a non-constant value in reset.
+     - ``ctl_*`` runs of the three builds, assertion ``hold_start_a``, random-
+       start share of ``make test``
+   * - C6
+     - The assertion sections for the top level, the sequencer and negotiation
+       sat in a folder that no module included, so no test ran them, and the
+       sequencer's round-trip assertion was two cycles tighter than the 2T + 4
+       the proof found after a reset in mid-rise.
+     - medium
+     - The sections are at the end of their modules and the folder is gone. The
+       top level states the four required properties at the ports. One bound,
+       2T + 4, stands in the specification, the package, the assertion and the
+       proof.
+     - every top-level test, proofs ``pwr_bound``, ``forced``, ``negotiation``
+   * - C7
+     - The APB ready and the request valid could be high in the first cycle of
+       a main reset, so a transfer completed, or a request was taken and then
+       forgotten, while the logic behind the port was in reset.
+     - low
+     - ``o_pready``, ``o_pslverr`` and ``o_req_valid`` are gated by the main
+       reset.
+     - ``ctl_main_reset``, ``ctl_reset_ports_main``, assertions
+       ``ready_in_reset_a`` and ``req_idle_in_reset_a``
+   * - C8
+     - A reset cleared a crossing's toggle in the same edge as its out-of-reset
+       flag, and both crossed in two stages. If the flag's synchronizer
+       resolved an edge late, the peer took the cleared toggle as a transfer (a
+       duplicate arm after a main reset).
+     - medium
+     - The arm and snapshot toggles cross in three stages, one more than the
+       flags. The specification states what each order of reset release at
+       power-up and each domain's reset alone does.
+     - no regression test can show the late resolution, which was forced in a
+       scratch bench. ``ctl_powerup_*``, ``ctl_reset_ports_*``,
+       ``sleep_late_osc_start`` cover the stated orders
+   * - C9
+     - With Verilator's random start state the RAM wrapper's write-address
+       check fired at time 0, before the first reset.
+     - low
+     - The wrapper takes the reset, and its check starts at the edge after the
+       first reset.
+     - random-start share of ``make test``
+   * - C10
+     - The Makefile named the team simulator as its default and held its
+       commands, and the CI script named two of the team tools, so a change of
+       tools meant editing files outside the tool folder.
+     - low
+     - The simulator selection, the tool commands and the check that the
+       team tools are installed stand in the tool folder's make include. The
+       Makefile and the CI script speak of the simulator and synthesis.
+     - ``make check-team-tools`` in CI
+   * - T1
+     - Synthesis showed -251 ps worst and -57 ns total before repair with 3 ps
+       left in its own layout estimate, and the first routed run left three
+       endpoints within a tenth of the period.
+     - medium
+     - Counters step in 4-bit chunks with registered carries, the estimator
+       error is added in halves, the grant offsets and the superframe counts
+       take registered carries, and synthesis aims at 90% of the period so that
+       routing keeps a tenth of it.
+     - ``make synth``, ``make pnr``
