@@ -898,6 +898,11 @@ bit port_pred_dropped = 1'b0;
 
 always @(posedge clk) if (port_watch_pred && pred_valid === 1'b0) port_pred_dropped = 1'b1;
 
+// Cycle of the first OLT event taken since port_olt_first was cleared
+longint port_olt_first = -1;
+
+always @(posedge clk) if (port_olt_first < 0 && olt_valid === 1'b1 && olt_ready === 1'b1) port_olt_first = cyc - 1;
+
 // Grants in start order, OLT events, occupancy and register reads, until
 // port_traffic_on falls; APB reads stop while port_apb_on is low
 task automatic port_traffic();
@@ -956,6 +961,7 @@ task automatic port_offer_records();
   grant_send(local_time + 32'd60_000, 17'd500, 1'b0, port_offer_tag);
   grant_send(local_time - 32'd100, 17'd10, 1'b0, port_miss_tag);
   u_olt.queue.push_front('{OLT_ALLOW_ON, 3'b011, REQ_AWAKE, 0});
+  port_olt_first = -1;
 endtask
 
 // The offers of port_offer_all are taken at the first edges the ports are
@@ -971,6 +977,8 @@ task automatic port_check_first(input string what, input int unsigned apb_ticket
   grant_unlimit();
   taken = port_accept_cycle(port_offer_tag, grants_before) - release_cycle;
   check(taken <= 1, $sformatf("%s: grant offered across the reset taken %0d cycles after it", what, taken));
+  taken = port_olt_first - release_cycle;
+  check(taken <= 1, $sformatf("%s: OLT event offered across the reset taken %0d cycles after it", what, taken));
 
   // the record right behind it is out of order and already past: one miss
   // report, with the order reason, on the miss port right after the reset
