@@ -1055,6 +1055,7 @@ task automatic test_reset_ports_main();
     release_cycle = cyc;
     port_check_first(what, ticket, release_cycle, olt_before, grants_before);
     port_traffic_on = 1'b0;
+    clear_occ();
     u_olt.ready_percent = 100;
     u_olt.gap_percent = 30;
     u_grant.gap_percent = 30;
@@ -1178,6 +1179,7 @@ task automatic test_reset_ports_sleep();
            $sformatf("%0d", (fault_clear_cycle - release_cycle) / PORT_TICK_CYCLES));
     port_wait_lock(4_000_000, {what, ": estimator lock after the sleep reset"});
     port_traffic_on = 1'b0;
+    clear_occ();
     counter_read(CNT_OSC_FAULT, faults_after);
     check(faults_after == faults_before + 1, $sformatf("%s: oscillator fault counter went from %0d to %0d", what,
                                                        faults_before, faults_after));
