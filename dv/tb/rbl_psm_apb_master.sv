@@ -40,7 +40,6 @@ module rbl_psm_apb_master
   int unsigned waits = 0;
   bit busy = 1'b0;
   bit in_access = 1'b0;
-  bit access_lock = 1'b0;
 
   initial begin
     o_psel = 1'b0;
@@ -104,10 +103,6 @@ module rbl_psm_apb_master
                         output string protocol);
     apb_item_t item;
     int unsigned ticket;
-    // Callers take turns. Two calls waiting at once were seen to read each
-    // other's ticket in the open simulator, and one got no data.
-    while (access_lock) @(posedge i_clk);
-    access_lock = 1'b1;
     item.write = write;
     item.addr = addr;
     item.data = data;
@@ -122,7 +117,6 @@ module rbl_psm_apb_master
     result_data.delete(ticket);
     result_error.delete(ticket);
     result_protocol.delete(ticket);
-    access_lock = 1'b0;
   endtask
 
 endmodule
