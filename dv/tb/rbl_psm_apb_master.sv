@@ -78,16 +78,21 @@ module rbl_psm_apb_master
       waits = 0;
       o_penable <= 1'b1;
     end else if (i_pready === 1'b1 || waits >= max_wait) begin
-      completed++;
-      result_data[completed] = i_prdata;
-      result_error[completed] = i_pslverr;
-      result_protocol[completed] = "";
-      if (i_pready !== 1'b1)
-        result_protocol[completed] = $sformatf("no PREADY within %0d cycles at 0x%03h", max_wait, current.addr);
+      int unsigned done;
+      string protocol;
+      // The result is stored before the count moves on, so a caller woken
+      // by the count never reads an empty slot
+      done = completed + 1;
+      protocol = "";
+      if (i_pready !== 1'b1) protocol = $sformatf("no PREADY within %0d cycles at 0x%03h", max_wait, current.addr);
       else if (current.write && waits != 0)
-        result_protocol[completed] = $sformatf("write to 0x%03h took %0d wait states", current.addr, waits);
+        protocol = $sformatf("write to 0x%03h took %0d wait states", current.addr, waits);
       else if (!current.write && waits != 1)
-        result_protocol[completed] = $sformatf("read of 0x%03h took %0d wait states", current.addr, waits);
+        protocol = $sformatf("read of 0x%03h took %0d wait states", current.addr, waits);
+      result_data[done] = i_prdata;
+      result_error[done] = i_pslverr;
+      result_protocol[done] = protocol;
+      completed = done;
       accesses++;
       start_next();
     end else begin
