@@ -797,7 +797,10 @@ always @(posedge clk) if (port_olt_first < 0 && olt_valid === 1'b1 && olt_ready 
 
 // Grants in start order, OLT events, occupancy and register reads, until
 // port_traffic_on falls; APB reads stop while port_apb_on is low
+bit port_traffic_running = 1'b0;
+
 task automatic port_traffic();
+  port_traffic_running = 1'b1;
   port_next_start = local_time + 32'd40_000;
   while (port_traffic_on) begin
     if (signed'(port_next_start - local_time) > 200_000 || signed'(port_next_start - local_time) < 0)
@@ -821,6 +824,17 @@ task automatic port_traffic();
       end
     endcase
   end
+  port_traffic_running = 1'b0;
+endtask
+
+// One traffic process at a time: the one of the round before ends first
+task automatic port_traffic_start();
+  wait (!port_traffic_running);
+  port_traffic_on = 1'b1;
+  port_apb_on = 1'b1;
+  fork
+    port_traffic();
+  join_none
 endtask
 
 // Offers at every input port from the cycle after the next edge: an APB read
@@ -902,11 +916,7 @@ task automatic test_reset_ports_main();
     what = $sformatf("main reset %0d", round);
 
     // traffic, then the reset lands at a random point or inside a power transition
-    port_traffic_on = 1'b1;
-    port_apb_on = 1'b1;
-    fork
-      port_traffic();
-    join_none
+    port_traffic_start();
     wait_cycles(5_000 + $urandom % 60_000);
     if (round % 2 == 1) begin
       // the reset lands in the TX power-up for a grant of our own
@@ -1022,11 +1032,7 @@ task automatic test_reset_ports_sleep();
     counter_read(CNT_OSC_FAULT, faults_before);
 
     // the sleep domain resets under traffic; the APB reads go on through it
-    port_traffic_on = 1'b1;
-    port_apb_on = 1'b1;
-    fork
-      port_traffic();
-    join_none
+    port_traffic_start();
     wait_cycles(5_000 + $urandom % 40_000);
     timebase_disturbed();
     port_pred_dropped = 1'b0;
