@@ -790,9 +790,17 @@ bit port_pred_dropped = 1'b0;
 
 always @(posedge clk) if (port_watch_pred && pred_valid === 1'b0) port_pred_dropped = 1'b1;
 
+// Cycle of the first OLT event taken since port_olt_first was cleared
+longint port_olt_first = -1;
+
+always @(posedge clk) if (port_olt_first < 0 && olt_valid === 1'b1 && olt_ready === 1'b1) port_olt_first = cyc - 1;
+
 // Grants in start order, OLT events, occupancy and register reads, until
 // port_traffic_on falls; APB reads stop while port_apb_on is low
+bit port_traffic_running = 1'b0;
+
 task automatic port_traffic();
+  port_traffic_running = 1'b1;
   port_next_start = local_time + 32'd40_000;
   while (port_traffic_on) begin
     if (signed'(port_next_start - local_time) > 200_000 || signed'(port_next_start - local_time) < 0)
@@ -816,6 +824,17 @@ task automatic port_traffic();
       end
     endcase
   end
+  port_traffic_running = 1'b0;
+endtask
+
+// One traffic process at a time: the one of the round before ends first
+task automatic port_traffic_start();
+  wait (!port_traffic_running);
+  port_traffic_on = 1'b1;
+  port_apb_on = 1'b1;
+  fork
+    port_traffic();
+  join_none
 endtask
 
 // Offers at every input port from the cycle after the next edge: an APB read
@@ -848,6 +867,7 @@ task automatic port_offer_records();
   grant_send(local_time + 32'd60_000, 17'd500, 1'b0, port_offer_tag);
   grant_send(local_time - 32'd100, 17'd10, 1'b0, port_miss_tag);
   u_olt.queue.push_front('{OLT_ALLOW_ON, 3'b011, REQ_AWAKE, 0});
+  port_olt_first = -1;
 endtask
 
 // The offers of port_offer_all are taken at the first edges the ports are
@@ -863,6 +883,8 @@ task automatic port_check_first(input string what, input int unsigned apb_ticket
   grant_unlimit();
   taken = port_accept_cycle(port_offer_tag, grants_before) - release_cycle;
   check(taken <= 1, $sformatf("%s: grant offered across the reset taken %0d cycles after it", what, taken));
+  taken = port_olt_first - release_cycle;
+  check(taken <= 1, $sformatf("%s: OLT event offered across the reset taken %0d cycles after it", what, taken));
 
   // the record right behind it is out of order and already past: one miss
   // report, with the order reason, on the miss port right after the reset
@@ -894,11 +916,7 @@ task automatic test_reset_ports_main();
     what = $sformatf("main reset %0d", round);
 
     // traffic, then the reset lands at a random point or inside a power transition
-    port_traffic_on = 1'b1;
-    port_apb_on = 1'b1;
-    fork
-      port_traffic();
-    join_none
+    port_traffic_start();
     wait_cycles(5_000 + $urandom % 60_000);
     if (round % 2 == 1) begin
       // the reset lands in the TX power-up for a grant of our own
@@ -939,6 +957,7 @@ task automatic test_reset_ports_main();
     release_cycle = cyc;
     port_check_first(what, ticket, release_cycle, olt_before, grants_before);
     port_traffic_on = 1'b0;
+    clear_occ();
     u_olt.ready_percent = 100;
     u_olt.gap_percent = 30;
     u_grant.gap_percent = 30;
@@ -1013,11 +1032,7 @@ task automatic test_reset_ports_sleep();
     counter_read(CNT_OSC_FAULT, faults_before);
 
     // the sleep domain resets under traffic; the APB reads go on through it
-    port_traffic_on = 1'b1;
-    port_apb_on = 1'b1;
-    fork
-      port_traffic();
-    join_none
+    port_traffic_start();
     wait_cycles(5_000 + $urandom % 40_000);
     timebase_disturbed();
     port_pred_dropped = 1'b0;
@@ -1062,6 +1077,7 @@ task automatic test_reset_ports_sleep();
            $sformatf("%0d", (fault_clear_cycle - release_cycle) / PORT_TICK_CYCLES));
     port_wait_lock(4_000_000, {what, ": estimator lock after the sleep reset"});
     port_traffic_on = 1'b0;
+    clear_occ();
     counter_read(CNT_OSC_FAULT, faults_after);
     check(faults_after == faults_before + 1, $sformatf("%s: oscillator fault counter went from %0d to %0d", what,
                                                        faults_before, faults_after));
