@@ -55,12 +55,14 @@ function automatic void print_wake_metrics();
   end
 endfunction
 
-// Queue an OLT event so that it is offered in the next cycle exactly
+// Queue an OLT event for the next cycle and return after the edge that takes it.
+// An acknowledgment that the OLT model has already queued goes out first, so we
+// wait for the cycle that carries this event rather than for any valid.
 task automatic olt_offer_next(input olt_event_e kind, input logic [NUM_MODES-1:0] mask = '0,
                               input req_type_e ack_type = REQ_AWAKE);
   @(negedge clk);
   u_olt.send(kind, mask, ack_type);
-  @(posedge clk iff olt_valid === 1'b1);
+  @(posedge clk iff olt_valid === 1'b1 && olt_event === kind && olt_mask === mask);
 endtask
 
 function automatic logic [31:0] ctrl_value(input bit ps_en, input int mode, input bit sw_wake = 1'b0);
