@@ -431,7 +431,7 @@ The estimator predicts the stamp of the next tick by adding the ratio to the
 last prediction at each tick. At each frame strobe while in sync it takes the
 phase error e of the latest tick, the stamp minus its prediction, in cycles.
 
-* When |e| exceeds ``EST_OUTLIER.THRESH`` (default 64 cycles) the sample is
+* When ``|e|`` exceeds ``EST_OUTLIER.THRESH`` (default 64 cycles) the sample is
   rejected and counted. ``EST_OUTLIER.RUN`` rejections in a row re-initialize the
   prediction from the latest stamp, keep the ratio, clear the lock flag and
   interrupt.
@@ -468,7 +468,7 @@ run. A run setting of 0 acts as 1. A loaded ratio is truncated to
 strobe. The ratio saturates at 0 and at its largest value. Ticks keep
 advancing the prediction while the estimator is frozen.
 
-The lock flag sets after ``EST_LOCK.RUN`` accepted updates in a row with |e| at
+The lock flag sets after ``EST_LOCK.RUN`` accepted updates in a row with ``|e|`` at
 most ``EST_LOCK.BOUND``. It clears on reset, on a timebase fault, on an outlier
 re-initialization and on a ratio load. The engine enters cyclic and watchful
 sleep only while it is set. Software may load a stored ratio (``RATIO_LOAD``);
