@@ -58,6 +58,10 @@ in `doc/design_review.rst`.
 | default | 16          | 8       | 6       | 32            | `rtl/rbl_psm_default.f`  |
 | maximum | 32          | 16      | 8       | 32            | `rtl/rbl_psm_max.f`      |
 
+The tests also use a build named `wrap`, the default build whose local time
+starts 2^23 cycles before its 2^32 wrap (parameter `LOCAL_TIME_START`, 0 in
+every shipped build). It exists only in the test runner and is not shipped.
+
 ## Running
 
 ```
@@ -82,40 +86,54 @@ their versions are described in `tools/README.rst`.
 
 ## Measured results
 
-Each figure below was printed by the make target named with it, in the team
-simulator on the default build unless the table says otherwise.
+Each figure below was printed by the make target named with it, on the current
+main, in the team simulator and on the default build unless the table says
+otherwise.
 
 | Target (requirement) | Measured | Make target, test |
 |---|---|---|
 | Wake decision in 6 cycles or fewer | 4 cycles worst (traffic, urgent class, sleep-allow off, mode withdrawn, operational state lost), 3 (forced wake, software wake, power saving disabled) | `make test`, `ctl_wake_doze` (three builds) |
-| Wake decision for a timebase fault | not met as measured: 821 cycles from the watchdog threshold to the first request, see known issues | `make test`, `ctl_wake_sleep` |
-| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served out of 401 checked in random trains | `make test`, `grant_train` (three builds) |
-| Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.205 ppm and −0.215 ppm (unit); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
-| Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error, in 1.0 s | `make test`, `unit_timebase_core_sweep_200ms` |
-| The same at the top level, 200 ms sleeps at the extreme offsets | +89.9 cycles (+150 ppm) and −80.5 cycles (−150 ppm), about 100 s each | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 30,725 cells, 7,321 registers, area 4,067 µm²; the clock is met with 3 ps to spare by the synthesis tool's layout estimate, while its timing report before repair shows −251 ps (counter increment in the register block) | `make synth` |
+| The same for the stopped oscillator, from the watchdog threshold | 3 cycles in asleep, listen, watch-off and during an arm transfer, in all three builds | `make test`, `sleep_osc_stop_wake` (three builds), `ctl_wake_sleep` |
+| The same for the other causes in the receiver-off states | 3 (forced), 4 (traffic), 5 (timed wake and sleep-domain reset, from the oscillator edge) | `make test`, `ctl_wake_sleep` |
+| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,262 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap | `make test`, `grant_train`, `grant_time_wrap` |
+| Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.205 ppm and −0.218 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
+| Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error | `make test`, `unit_timebase_core_sweep_200ms` |
+| The same at the top level, 200 ms sleeps at the extreme offsets | −9.3 cycles (+150 ppm) and −0.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
+| The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
+| Line and branch coverage of the RTL, 90 % each | 96.5 % of lines (770 of 798) and 96.1 % of branches (596 of 620), over 78 of the 113 runs of the list; negotiation is the one unit below 90 % of its lines (79.5 %) | `make coverage` |
+| Cover points of the test plan | 48 of 53 hit; the other five are listed with their reasons | `make coverage` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,566 cells, 7,558 registers, area 4,261 µm²; met with 164 ps to spare by the synthesis tool's layout estimate, −17 ps worst and −42 ps total before repair | `make synth` |
+| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 121.7 ps (WC) and 460.9 ps (BC), hold 55.7 ps (WC) and 5.1 ps (BC); sleep clock met at both; total negative slack 0; 0 unrouted nets, 0 router DRC violations; 44,720 cells, 5,790.5 µm² | `make pnr` |
+| Routed netlist equal to the RTL | equivalent | `make equiv` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
+| Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
 The top-level 200 ms sleeps run the middle of each receiver-off interval on a
 main clock slowed 64 times, to keep the suite short. The design keeps no time on
-main cycles across the interval, and one run at full speed gave the same phase
-within a cycle (not part of the suite). Place and route, the equivalence check
-of the routed netlist and the gate-level test have not been run.
+main cycles across the interval.
+
+## Release steps
+
+`make pnr`, `make equiv` and `make gatesim` were run on the current RTL and
+pass. Not run: a DRC or LVS sign-off beyond the router's own check, timing at
+more than one RC corner, gate-level runs with delays, the layout of the minimum
+and maximum builds, and gate-level tests other than `ctl_doze_cycle`. This is
+not yet release 1.0, because the items below are open.
 
 ## Known issues
 
 Each item names what fails or is missing and why. Runs that fail stand in
-`dv/tests/cases/known_issues.list`, so `make test` reports them without failing.
+`dv/tests/cases/known_issues.list`, so `make test` and `make coverage` report
+them without failing.
 
 | Item | Status |
 |---|---|
-| Timebase-fault wake latency | `ctl_wake_sleep` measures 821 cycles from the watchdog threshold (last tick plus `WDOG.THRESH`) to the first power request, against 6. An earlier run of the same stimulus measured 5. Not yet traced. |
-| Late acknowledgment review case | `ctl_review_late_ack` runs into its cycle watchdog. Not yet traced, so the late-acknowledgment re-arm is covered at the top level only by `sleep_reset_sleep_mid_arm` and by the engine's own assertions. |
-| Local time wrap at the top level | `grant_time_wrap` cannot bring the local time near 2^32 within a run, so the wrap is checked only in the grant scheduler's own assertions. |
+| Endpoints near the clock | The worst routed main-clock setup path between registers has 314 ps of slack (`make pnr`), but 15 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 121.7 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would remove the input delay but moves the reset by a cycle at every port, and was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
-| Timing | The synthesis tool meets 622.08 MHz by its layout estimate with 3 ps to spare, but its timing report before repair shows −251 ps on register-block counters, the estimator's error register and the grant scheduler's offsets. Place and route has not been run. |
-| Release steps not run | `make pnr`, the equivalence check of a routed netlist, the gate-level test and the start-from-X check of the synthesized netlist do not exist yet. |
-| Coverage | `make coverage` measured 96.4 % of the RTL lines (713 of 740) and 96.1 % of its branches (548 of 570), against a goal of 90 % each, with 47 of 53 cover points hit. The run covered 75 of the 106 runs of the list: on a loaded machine the remaining sleep runs, grant_time_wrap, the extra soak and train seeds and the failing runs gave no data. The negotiation unit is at 81 % of its lines (requests meeting operational-state loss, a resend or a replaced offer on a stalled port). The six cover points not hit are listed with their reasons in `dv/coverage/exclusions.txt`. |
-| CI time | Verilator builds of the top-level bench take about 5 CPU-minutes each, and the coverage list needs eight builds. The control, grant and unit runs of `make coverage` took 42 CPU-minutes, and a top-level sleep run in Verilator takes several CPU-minutes (up to the 30-minute wall-clock limit on a loaded machine), so CI takes well over half an hour on two cores. |
-| Verilator-only failures | In Verilator, `ctl_reset_ports_main` (default build, seed 2) times out waiting for doze after a main reset, and `ctl_revoke_request` (default, seed 1) sees the request port offer a type the model does not. Both pass in the team simulator, and the first fails the same way from all-zero registers, so the random start state is not the cause. Not yet traced. |
-| Power-up reset order | The testbench holds the main reset until the sleep domain has been reset. The specification does not yet state the power-up reset order. |
+| Coverage runs | `make coverage` leaves 35 runs of the list out (`dv/coverage/skip.list`, each with its reason): the slow top-level sleep runs, the wrap-build runs and the extra seeds of `ctl_soak` and `grant_train`. They pass in `make test` but give no coverage data. Negotiation is at 79.5 % of its lines (requests meeting operational-state loss, a resend or a replaced offer on a stalled port). |
+| Cover points not hit | `miss_late_c` and `miss_state_c` need a test; `powerup_together_c` and `sleep_reset_under_traffic_c` need redefining on the tests' stimulus; `local_time_wrap_c` is reached only by runs left out of coverage (`dv/coverage/exclusions.txt`). |
+| Failure in Verilator only | `ctl_revoke_request` (default build, seed 1) sees the request port offer a sleep request at cycle 812,946 that the model does not expect (`make test SIM=verilator`, and in `make coverage`). It passes in the team simulator. Not yet traced, so a testbench race in Verilator is not yet told apart from a design fault. `grant_time_wrap` needs more than the 30-minute run limit in Verilator. |
+| CI time | On eight cores with the machine otherwise lightly loaded, the CI steps took: lint 4 s, design check 1 s, `make test` 735 s, `make coverage` 652 s, proofs 37 s, mutants 88 s, 25 minutes in all (127 CPU-minutes). That is within the half-hour aim here, but on two cores it would take over an hour. |
+| Crossing reset race | The arm and snapshot toggles now cross in one synchronizer stage more than the out-of-reset flags. The late resolution of a flag that made the old design take a cleared toggle as a transfer was shown only by forcing a synchronizer flop in a scratch bench, and no regression test reproduces it. |
+| Phase margin after reset | `sleep_after_reset_pos150` and `sleep_after_reset_neg150` pass with +528.4 and −524.1 cycles of phase error against the limit of 622, a thin margin. |
 | Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
