@@ -248,34 +248,220 @@ served. Each saturates at 0xFFFFFFFF.
 Requests that meet
 ------------------
 
-======================================  ==============================================
-Meeting                                 Outcome
-======================================  ==============================================
-APB write to a counter in the cycle     The written value is stored and the increment
-it increments                           of that cycle is added to it, saturating.
-W1C of an interrupt or fault bit in     The bit stays set.
-the cycle hardware sets it
-RATIO_LOAD in the cycle the estimator   The load wins and the update is discarded.
-updates the ratio
-RATIO_INT read while the ratio          The read and the captured fraction come from
-changes                                 one cycle's ratio.
-A wake cause in the cycle of a state    The cause wins: the engine goes to
-transition to a low-power state         active-held.
-Sleep-allow revoked in the cycle the    The revoke wins.
-aware timer expires
-Two OLT events                          They cannot meet: one event per cycle, each
-                                        acts in order of arrival.
-A new engine request while one is       The pending request is replaced. A request of
-pending or in flight                    another type than the one in flight
-                                        supersedes it.
-Acknowledgment in the cycle a retry     The acknowledgment wins, no retry is counted.
-interval expires
-Acknowledgment in the cycle a new       The acknowledgment is applied first: the
-request supersedes the one in flight    request in flight is acknowledged and not
-                                        counted as superseded. The new request then
-                                        clears the record and goes pending.
-Timed wake in the cycle of entry to     Cannot happen: the armed flag falls in the
-asleep or watch-off                     cycle the timed wake is reported.
-A grant offered while the queue is      Not taken; its forced-wake flag acts at once.
-full
-======================================  ==============================================
+Two requests meet when they act on the same register, field, queue, power
+domain or engine decision in the same cycle, or when one arrives while the
+other is still under way. The tables give the outcome of every such pair.
+Where a row says the order is free, both orders give the same result. APB
+accesses never meet each other, because the bus carries one at a time.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - APB write to a counter in the cycle it increments
+     - The written value is stored and the increment of that cycle is added
+       to it, saturating.
+   * - Counter read in the cycle it increments
+     - The read returns the count before that increment. The next read shows
+       it.
+   * - W1C of an interrupt or fault bit in the cycle hardware sets it
+     - The bit stays set. This holds for ``IRQ_STATUS`` and ``PWR_FAULT``
+       alike.
+   * - ``IRQ_ENABLE`` write in the cycle an interrupt cause is set
+     - The order is free. ``o_irq`` is formed from the new enable and the new
+       pending bit together, one cycle later.
+   * - ``RATIO_LOAD`` in the cycle the estimator updates the ratio
+     - The load wins and the update is discarded. An update still running is
+       abandoned, and the lock flag clears whatever that update would have
+       done.
+   * - ``RATIO_LOAD`` while a timebase fault freezes the estimator
+     - The loaded ratio replaces the current one and the lock flag clears.
+       The freeze still keeps the estimator from updating.
+   * - ``RATIO_INT`` read while the ratio changes
+     - The read and the captured fraction come from one cycle's ratio.
+   * - ``RATIO_INT`` or ``RATIO_FRAC`` write while the estimator updates
+     - The order is free. The writes only stage a value, which reaches the
+       ratio at the next ``RATIO_LOAD``.
+   * - ``CTRL.PS_EN`` cleared in the cycle the engine leaves active-free
+     - The engine still enters the aware state and hands its mode request.
+       In the next cycle the software cause moves it to active-held, and the
+       wake is recorded and counted.
+   * - ``CTRL.MODE`` written in the cycle the engine leaves active-free
+     - The entry follows the old mode. In every other state a new mode waits
+       until the engine is back in active-free.
+   * - ``SW_WAKE`` pulse in active-free in a cycle where entry is possible
+     - Entry is blocked in that cycle. Nothing is recorded or counted.
+   * - A timer register written in the cycle its timer starts
+     - The timer starts with the old value. A running timer keeps its count,
+       and the new value applies from the next start.
+   * - ``RETRY`` written while a request is in flight
+     - The new limit applies at the next expiry of the retry interval. The
+       new interval applies from the next send.
+
+Engine
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - A wake cause in the cycle of a state transition to a low-power state
+     - The cause wins, and the engine goes to active-held.
+   * - Sleep-allow revoked in the cycle the aware timer expires
+     - The revoke wins.
+   * - Several wake causes in one cycle
+     - One wake. The cause of highest rank is recorded in ``CAUSE`` and
+       counted, and the others are neither recorded nor counted.
+   * - A request failure and a wake cause in one cycle
+     - The cause wins. It is recorded and counted and an awake request is
+       handed to negotiation. The failure is still counted and interrupts.
+   * - Timed wake and a wake cause in one cycle, in asleep or watch-off
+     - The cause wins. The engine goes to active-held and skips listen or
+       watch-on.
+   * - Timed wake in the cycle of entry to asleep or watch-off
+     - Cannot happen, because the armed flag falls in the cycle the timed wake
+       is reported.
+   * - Timed wake in an aware state, from an arm that fired before entry
+     - The wake is ignored and a fresh arm replaces the spent one.
+   * - Arm ready in the cycle a burst starts, a grant is queued or a cause
+       arrives
+     - No entry. The arm is given up, and a new one is made once the
+       conditions hold again.
+   * - Low-power timer expiry in watch-on in the cycle the next arm is ready
+     - The engine returns to watch-aware, and the arm is given up.
+   * - Forced wake in active-held in the cycle the hold timer expires
+     - The engine stays in active-held and the hold timer restarts.
+   * - Forced wake in active-free in a cycle where entry is possible
+     - The engine goes to active-held without entry. Nothing is recorded or
+       counted.
+   * - Timebase fault in active-free in a cycle where entry is possible
+     - Entry to cyclic or watchful sleep is blocked. Entry to doze goes ahead.
+
+Grant queue
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - A grant offered while the queue is full
+     - Not taken. Its forced-wake flag acts at once.
+   * - A grant offered in the cycle the oldest record of a full queue is
+       decided
+     - Not taken in that cycle, because the decided record occupies the queue
+       until then. It is taken in the next cycle.
+   * - An acceptance miss and a start miss in one cycle
+     - The start miss is reported first. The acceptance miss waits for the
+       next cycle without a start miss, and acceptance misses leave in
+       acceptance order.
+   * - Two records with the same start, the first of size 0
+     - Both get an outcome. The second is decided in its start cycle, so its
+       served event or miss report comes one cycle after its start.
+   * - A grant accepted in the cycle the engine would enter asleep or
+       watch-off
+     - The hold covers the acceptance cycle, so the engine does not enter. It
+       enters once the record has been served and nothing is queued.
+   * - ``GUARD`` or ``WARMUP`` written around an acceptance
+     - A record accepted in the access cycle of the write or earlier keeps the
+       old values. A record accepted later takes the new ones.
+   * - Receiver sync lost or transmission forbidden in the decision cycle of a
+       record
+     - The record is missed with reason sync or state, even though the TX
+       requests are still high and acknowledged in that cycle.
+   * - Transmitter demand while transmission is not allowed
+     - Demand stays low, so no TX domain is requested in asleep or watch-off.
+       A record that starts there is missed with reason state.
+   * - Main reset while records are queued or reports wait
+     - Every record and report is dropped without an outcome. Ready stays low
+       until the reset ends.
+
+Power domains
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - Raise and lower requests meeting mid-sequence (the target changes while
+       a domain is in flight)
+     - If the wanted level of the domain in flight flips, its request reverses
+       in the next cycle. Otherwise that transition finishes first. The walk
+       then goes on with the new target, highest falling domain first, then
+       lowest rising domain.
+   * - A reversal before the PMU has finished the abandoned leg
+     - The domain stays in flight until its acknowledgment has reached the
+       abandoned level and then the new one. The pass through the abandoned
+       level is no fault, and the timeout reloads at each acknowledgment
+       change.
+   * - Timeout in the cycle the acknowledgment arrives
+     - The acknowledgment wins, and no fault is recorded.
+   * - Timeout in the cycle the wanted level of that domain flips
+     - The timeout is counted and the fault bit is set. The walk then changes
+       the request as a new transition.
+   * - Dropped acknowledgment in the cycle the walk lowers that domain
+     - The drop is counted and the fault bit is set, and the fall goes ahead.
+   * - Faults of several domains in one cycle
+     - Every fault is counted, one per cycle, from a backlog of up to 63.
+   * - ``TIMEOUT`` written while its domain is in flight
+     - The running count is kept. The new value is loaded at the next request
+       or acknowledgment change of that domain.
+   * - Receiver sync lost while the walk raises a TX domain or one is in
+       flight
+     - Every TX request falls in the next cycle whatever the walk is doing.
+       Each TX domain is tracked with its own timeout, and the walk waits until
+       they have all ended.
+   * - Receiver sync back while TX domains are still falling
+     - A TX domain reverses up only when nothing below it is in flight or still
+       has to rise. The others finish their fall and are raised by the walk.
+   * - Transmitter demand back while a TX domain powers down
+     - A TX domain in flight reverses, and one not yet lowered stays up. The
+       transmitter counts as acknowledged only once the acknowledgment of the
+       reversed domain has fallen and risen again.
+
+Request port
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - Two OLT events
+     - They cannot meet. There is one event per cycle, and each acts in order
+       of arrival.
+   * - A new engine request while one is pending or in flight
+     - The pending request is replaced. A request of another type than the one
+       in flight supersedes it.
+   * - Acknowledgment in the cycle a retry interval expires
+     - The acknowledgment wins. No retry or failure is counted.
+   * - Acknowledgment in the cycle a new request supersedes the one in flight
+     - The acknowledgment is applied first, so the request in flight is
+       acknowledged and not counted as superseded. The new request then
+       clears the record and goes pending.
+   * - Supersede in the cycle a retry interval expires
+     - The supersede wins. No retry or failure is counted.
+   * - Operational state lost in the cycle of a new engine request
+     - The loss is applied first. The new request is then offered, or waits
+       behind a request already on the port.
+   * - Acknowledgment while a resend is on the port
+     - The request is acknowledged. The resend still goes out and is then
+       forgotten.
+   * - Acknowledgment in the cycle the PLOAM engine takes a resend
+     - The request is acknowledged and nothing more is sent.
+   * - A request replaced, dropped or superseded while on the port
+     - It is still sent and then forgotten, so its later acknowledgment counts
+       as mismatched.
+   * - Main reset while a request is on the port
+     - ``o_req_valid`` falls at once and the request is not sent.
