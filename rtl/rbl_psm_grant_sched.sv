@@ -360,9 +360,11 @@ module rbl_psm_grant_sched
   assign check_direct = check_live && !head_valid_r && check_due;
   assign check_enqueue = check_live && !check_direct;
 
+  // Transmission and sync gate the outcome as well as the acknowledgment. In
+  // the first cycle of a sync loss the TX requests are still high and settled.
   assign decide = head_due_r || check_direct;
-  assign served = decide && i_tx_ready;
-  assign decide_miss = decide && !i_tx_ready;
+  assign served = decide && i_tx_ready && i_tx_allowed && i_rx_sync;
+  assign decide_miss = decide && !served;
   assign decide_tag = head_due_r ? head_r.tag : check_tag_r;
   assign decided_end_after = head_due_r ? head_end_after : check_end_after;
 
