@@ -249,10 +249,10 @@ Requests that meet
 ------------------
 
 Two requests meet when they act on the same register, field, queue, power
-domain or engine decision in the same cycle, or when one arrives while the
-other is still under way. The tables give the outcome of every such pair.
-Where a row says the order is free, both orders give the same result. APB
-accesses never meet each other, because the bus carries one at a time.
+domain, engine or timebase decision in the same cycle, or when one arrives
+while the other is still under way. The tables give the outcome of every such
+pair. Where a row says the order is free, both orders give the same result.
+APB accesses never meet each other, because the bus carries one at a time.
 
 Registers
 ~~~~~~~~~
@@ -284,6 +284,11 @@ Registers
        The freeze still keeps the estimator from updating.
    * - ``RATIO_INT`` read while the ratio changes
      - The read and the captured fraction come from one cycle's ratio.
+   * - ``RATIO_FRAC`` read after a ``RATIO_INT`` read, with the ratio changed
+       in between
+     - The read returns the fraction captured by the ``RATIO_INT`` read, so
+       the pair stays consistent. Every ``RATIO_INT`` read replaces the
+       capture.
    * - ``RATIO_INT`` or ``RATIO_FRAC`` write while the estimator updates
      - The order is free. The writes only stage a value, which reaches the
        ratio at the next ``RATIO_LOAD``.
@@ -343,6 +348,33 @@ Engine
        counted.
    * - Timebase fault in active-free in a cycle where entry is possible
      - Entry to cyclic or watchful sleep is blocked. Entry to doze goes ahead.
+
+Timebase
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - Frame sync within half a frame after a flywheel strobe, or a flywheel
+       strobe due within half a frame after a frame sync
+     - One strobe for the frame. The frame sync joins the frame of the
+       flywheel strobe, and the late flywheel strobe is dropped.
+   * - A snapshot load that crosses a frame boundary
+     - Exactly one strobe for that frame.
+   * - A new arm request while an arm is in progress
+     - The new request supersedes the old one. The armed flag stays low until
+       the new transfer completes.
+   * - An arm request while the sleep domain is down or its link is not up
+     - The transfer ends at once and the armed flag stays low.
+   * - Sleep-domain reset while armed or while an arm is crossing
+     - The armed flag falls and the arm is dropped. The timebase fault wakes
+       the engine from a cyclic or watchful state.
+   * - A snapshot taken in the sleep edges before the core sees the main flag
+       fall
+     - The snapshot is dropped on both sides.
 
 Grant queue
 ~~~~~~~~~~~
