@@ -254,6 +254,16 @@ while the other is still under way. The tables give the outcome of every such
 pair. Where a row says the order is free, both orders give the same result.
 APB accesses never meet each other, because the bus carries one at a time.
 
+A counter event or interrupt cause pulses in the cycle the specification
+gives for it: a wake or entry in the first cycle of the new state, a
+negotiation outcome one cycle after its deciding cycle, a served grant in its
+start cycle and a grant miss in the cycle of ``o_miss_valid``. The bit sets or
+the count moves at the end of that cycle. For example, a mismatched
+acknowledgment at the OLT port in cycle e pulses in e + 2, so a write to its
+counter whose access cycle is e + 2 or earlier reads back as the written value
+plus one, and one whose access cycle is e + 3 or later reads back as the
+written value.
+
 Registers
 ~~~~~~~~~
 
@@ -263,12 +273,12 @@ Registers
 
    * - Meeting
      - Outcome
-   * - APB write to a counter in the cycle it increments
-     - The written value is stored and the increment of that cycle is added
-       to it, saturating.
-   * - Counter read in the cycle it increments
-     - The read returns the count before that increment. The next read shows
-       it.
+   * - APB write to a counter whose event pulses in the access cycle
+     - The written value is stored and the event is added to it, saturating.
+       An event in the cycle after the access cycle is added as well, and one
+       in the cycle before it is lost under the written bytes.
+   * - Counter read whose first access cycle is the cycle of an event pulse
+     - The read returns the count before that event. The next read shows it.
    * - W1C of an interrupt or fault bit in the cycle hardware sets it
      - The bit stays set. This holds for ``IRQ_STATUS`` and ``PWR_FAULT``
        alike.
