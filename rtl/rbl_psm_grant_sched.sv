@@ -92,17 +92,29 @@ module rbl_psm_grant_sched
   endfunction
 
   // Configuration offsets
+  // Every check-stage rule takes GUARD and WARMUP as they stood two cycles
+  // before the acceptance, because the gap window needs a second register
+  // stage. A write then never splits one record's view of them.
   logic [OFFSET_W-1:0] turn_on_offset_r;
+  logic [OFFSET_W-1:0] turn_on_offset_late_r;
+  logic [CYC_W-1:0] warmup_r;
+  logic [CYC_W-1:0] warmup_late_r;
   logic [OFFSET_W-1:0] gap_offset_r;
   logic [OFFSET_W-1:0] gap_window_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_on_offset_r <= RST_TURN_ON_OFFSET;
+      turn_on_offset_late_r <= RST_TURN_ON_OFFSET;
+      warmup_r <= RST_WARMUP;
+      warmup_late_r <= RST_WARMUP;
       gap_offset_r <= RST_GAP_OFFSET;
       gap_window_offset_r <= RST_GAP_OFFSET + RST_TURN_ON_OFFSET;
     end else begin
       turn_on_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup);
+      turn_on_offset_late_r <= turn_on_offset_r;
+      warmup_r <= i_cfg.warmup;
+      warmup_late_r <= warmup_r;
       gap_offset_r <= OFFSET_W'(i_cfg.gap);
       gap_window_offset_r <= gap_offset_r + turn_on_offset_r;
     end
@@ -132,8 +144,8 @@ module rbl_psm_grant_sched
     end else begin
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
-      lead_limit_r <= i_local_time + TIME_W'(i_cfg.warmup);
-      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_r);
+      lead_limit_r <= i_local_time + TIME_W'(warmup_late_r);
+      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_late_r);
       gap_limit_r <= time_after_next_r + TIME_W'(gap_offset_r);
       gap_window_limit_r <= time_after_next_r + TIME_W'(gap_window_offset_r);
     end
@@ -166,6 +178,7 @@ module rbl_psm_grant_sched
   logic [SIZE_W-1:0] check_size_r;
   logic [TAG_W-1:0] check_tag_r;
   logic check_tx_ready_r;
+  logic [OFFSET_W-1:0] check_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -181,6 +194,7 @@ module rbl_psm_grant_sched
       check_size_r <= i_grant.size;
       check_tag_r <= i_grant.tag;
       check_tx_ready_r <= i_tx_ready;
+      check_offset_r <= turn_on_offset_late_r;
     end
   end
 
@@ -223,7 +237,7 @@ module rbl_psm_grant_sched
   record_t check_record;
 
   assign check_end = check_start_r + TIME_W'(check_size_r);
-  assign check_turn_on = check_start_r - TIME_W'(turn_on_offset_r);
+  assign check_turn_on = check_start_r - TIME_W'(check_offset_r);
 
   assign check_before_previous = previous_live_r && time_before(check_start_r, previous_end_r);
   assign check_before_queued = queued_live_r && time_before(check_start_r, queued_end_r);
@@ -645,6 +659,11 @@ module rbl_psm_grant_sched
   a_time_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO);
+
+  // The turn-on window of a checked record agrees with its turn-on time
+  a_check_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r |-> window_limit_r == time_next_r + TIME_W'(check_offset_r));
 
   // Queue pointers and occupancy
   a_queue_count :
