@@ -413,8 +413,10 @@ Grant queue
      - The hold covers the acceptance cycle, so the engine does not enter. It
        enters once the record has been served and nothing is queued.
    * - ``GUARD`` or ``WARMUP`` written around an acceptance
-     - A record accepted in the access cycle of the write or earlier keeps the
-       old values. A record accepted later takes the new ones.
+     - A record accepted up to two cycles after the access cycle of the write
+       keeps the old values, for its lead, its turn-on time and its demand
+       alike. A record accepted three or more cycles after it takes the new
+       ones.
    * - Receiver sync lost or transmission forbidden in the decision cycle of a
        record
      - The record is missed with reason sync or state, even though the TX
