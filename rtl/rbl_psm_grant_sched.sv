@@ -116,7 +116,7 @@ module rbl_psm_grant_sched
       warmup_r <= i_cfg.warmup;
       warmup_late_r <= warmup_r;
       gap_offset_r <= OFFSET_W'(i_cfg.gap);
-      gap_window_offset_r <= gap_offset_r + turn_on_offset_r;
+      gap_window_offset_r <= OFFSET_W'(i_cfg.gap) + turn_on_offset_r;
     end
   end
 
