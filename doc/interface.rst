@@ -417,6 +417,10 @@ Grant queue
        keeps the old values, for its lead, its turn-on time and its demand
        alike. A record accepted three or more cycles after it takes the new
        ones.
+   * - ``GAP`` written while demand bridges the time to the next record
+     - The demand decision takes the new value from the third cycle after the
+       access cycle of the write, for a queued record and one in its check
+       stage alike.
    * - Receiver sync lost or transmission forbidden in the decision cycle of a
        record
      - The record is missed with reason sync or state, even though the TX
