@@ -279,6 +279,11 @@ Registers
        in the cycle before it is lost under the written bytes.
    * - Counter read whose first access cycle is the cycle of an event pulse
      - The read returns the count before that event. The next read shows it.
+   * - Read of a status register or a recorded value (``STATUS``, ``CAUSE``,
+       ``PWR_STATUS``, ``PHASE_ERR``, ``EST_ERR``) in the cycle hardware
+       changes it
+     - The read returns the value held in its first access cycle. The change
+       shows at the next read.
    * - W1C of an interrupt or fault bit in the cycle hardware sets it
      - The bit stays set. This holds for ``IRQ_STATUS`` and ``PWR_FAULT``
        alike.
