@@ -475,8 +475,9 @@ Power domains
        Each TX domain is tracked with its own timeout, and the walk waits until
        they have all ended.
    * - Receiver sync back while TX domains are still falling
-     - A TX domain reverses up only when nothing below it is in flight or still
-       has to rise. The others finish their fall and are raised by the walk.
+     - A TX domain still in flight reverses up as soon as nothing below it is
+       in flight or still has to rise. One that has finished its fall by then
+       is raised by the walk in order.
    * - Transmitter demand back while a TX domain powers down
      - A TX domain in flight reverses, and one not yet lowered stays up. The
        transmitter counts as acknowledged only once the acknowledgment of the
