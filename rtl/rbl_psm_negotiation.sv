@@ -206,11 +206,11 @@ module rbl_psm_negotiation
           pend_valid_nxt = 1'b1;
           pend_type_nxt  = i_send_type;
         end
-        HEAD_ORPHAN: begin
+        // HEAD_ORPHAN and the unused encodings
+        default: begin
           pend_valid_nxt = 1'b1;
           pend_type_nxt  = i_send_type;
         end
-        default: ;
       endcase
     end
 
