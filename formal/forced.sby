@@ -20,7 +20,6 @@ prep -top rbl_psm_formal_forced
 memory_map
 setundef -undriven -zero w:$memory*
 opt_clean
-chformal -assert -skip 1 a:src=*rbl_psm_ram_1r1w.sv*
 check -assert
 
 [files]
