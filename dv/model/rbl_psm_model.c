@@ -914,37 +914,39 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
 /* ---------------------------------------------------------------------- */
 /* Request port check: DUT outputs of the cycle that ends at this edge */
 
-static void check_req_port(rbl_psm_model *m, const int *in) {
-  mstate *s = &m->cur;
+static int req_port_fault(const rbl_psm_model *m, const mstate *s, const int *in, char *msg, size_t len) {
   int lat = m->opt[RBL_OPT_REQ_LATENCY];
   int valid = in[RBL_IN_REQ_VALID] & 1;
   int type = in[RBL_IN_REQ_TYPE] & 3;
   int offer = s->offer_type;
 
-  if (!m->opt[RBL_OPT_CHECK_REQ]) return;
   if (s->port_busy && (!valid || type != s->port_type)) {
-    char d[64];
-    snprintf(d, sizeof d, "%d", s->port_type);
-    model_fail(m, "request of type %s withdrawn or changed on the port (valid %lld, type %lld)", d, valid, type);
-    return;
+    snprintf(msg, len, "request of type %d withdrawn or changed on the port (valid %d, type %d)", s->port_type, valid,
+             type);
+    return 1;
   }
   if (valid) {
-    int ok = 0;
-    if (offer == type) ok = 1;
-    if (s->replaced_type == type && s->cycle - s->replaced_cycle <= lat) ok = 1;
-    if (s->dropped_type == type && s->cycle - s->dropped_cycle <= lat) ok = 1;
-    if (s->cycle - s->resend_cycle <= lat && s->inflight_type == NO_TYPE) ok = 1;
-    if (s->cycle - s->transfer_cycle <= 1 && s->cycle - s->offer_since <= lat) ok = 1;
-    if (!ok) {
-      char d[64];
-      snprintf(d, sizeof d, "%d", type);
-      model_fail(m, "request port offers type %s, model offers %lld (pending %lld)", d, offer,
-                 s->pending ? s->pending_type : -1);
-    }
-  } else if (offer != NO_TYPE && s->cycle - s->offer_since > lat) {
-    model_fail(m, "request port idle while the model offers %s (type %lld since cycle %lld)", "a request", offer,
-               s->offer_since);
+    if (offer == type) return 0;
+    if (s->replaced_type == type && s->cycle - s->replaced_cycle <= lat) return 0;
+    if (s->dropped_type == type && s->cycle - s->dropped_cycle <= lat) return 0;
+    if (s->cycle - s->resend_cycle <= lat && s->inflight_type == NO_TYPE) return 0;
+    if (s->cycle - s->transfer_cycle <= 1 && s->cycle - s->offer_since <= lat) return 0;
+    snprintf(msg, len, "request port offers type %d, model offers %d (pending %d)", type, offer,
+             s->pending ? s->pending_type : -1);
+    return 1;
   }
+  if (offer != NO_TYPE && s->cycle - s->offer_since > lat) {
+    snprintf(msg, len, "request port idle while the model offers a request (type %d since cycle %lld)", offer,
+             s->offer_since);
+    return 1;
+  }
+  return 0;
+}
+
+static void check_req_port(rbl_psm_model *m, const int *in) {
+  char msg[160];
+  if (!m->opt[RBL_OPT_CHECK_REQ]) return;
+  if (req_port_fault(m, &m->cur, in, msg, sizeof msg)) model_fail(m, "%s", msg, 0, 0);
 }
 
 /* ---------------------------------------------------------------------- */
@@ -1236,6 +1238,52 @@ static void push_hist(rbl_psm_model *m, const int *in) {
   m->hist_pos = (m->hist_pos + 1) % FRAME_HIST;
 }
 
+/*
+ * A frame strobe in an open window that ends only the retry interval changes
+ * no engine state, so the state search never tries it; the resend it causes
+ * shows on the request port alone. We replay the last step, or the last two
+ * as the state search does, with the choices open there, and keep the first
+ * replay that agrees with both the state and the request port.
+ */
+static int replay_for_port(rbl_psm_model *m, const int *in, const int *in_prev) {
+  char msg[160];
+  unsigned open = open_choices(m, &m->prev, in_prev);
+  unsigned ch;
+
+  for (ch = 1; ch < (1u << NUM_CHOICES); ch++) {
+    mstate trial;
+    if (ch & ~open) continue;
+    trial = m->prev;
+    apply_step(m, &trial, in_prev, ch);
+    if (trial.state == in[RBL_IN_STATE] && !req_port_fault(m, &trial, in, msg, sizeof msg)) {
+      m->cur = trial;
+      return 1;
+    }
+  }
+
+  if (m->prev2_valid && m->in_count >= 2) {
+    const int *in_back = m->in_hist[(m->in_count - 2) % IN_HIST];
+    unsigned open_back = open_choices(m, &m->prev2, in_back);
+    mstate back;
+    if (!(open_back & (1u << CH_STROBE))) return 0;
+    back = m->prev2;
+    apply_step(m, &back, in_back, 1u << CH_STROBE);
+    if (back.state != in_prev[RBL_IN_STATE]) return 0;
+    open = open_choices(m, &back, in_prev);
+    for (ch = 0; ch < (1u << NUM_CHOICES); ch++) {
+      mstate trial;
+      if (ch & ~open) continue;
+      trial = back;
+      apply_step(m, &trial, in_prev, ch);
+      if (trial.state == in[RBL_IN_STATE] && !req_port_fault(m, &trial, in, msg, sizeof msg)) {
+        m->cur = trial;
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
 /* ---------------------------------------------------------------------- */
 /* Public interface */
 
@@ -1329,7 +1377,12 @@ int rbl_psm_model_step(void *handle, const int *in) {
   }
 
   /* the request port in the cycle that ends here */
-  if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N]) check_req_port(m, in);
+  if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N]) {
+    char msg[160];
+    if (m->opt[RBL_OPT_CHECK_REQ] && m->prev_valid && req_port_fault(m, &m->cur, in, msg, sizeof msg))
+      replay_for_port(m, in, in_prev);
+    check_req_port(m, in);
+  }
 
   /* power request walk of the previous edge */
   if (m->opt[RBL_OPT_CHECK_PWR] && m->cur.started && in_prev && in_prev2)
