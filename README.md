@@ -132,7 +132,7 @@ them without failing.
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Coverage runs | `make coverage` leaves 35 runs of the list out (`dv/coverage/skip.list`, each with its reason): the slow top-level sleep runs, the wrap-build runs and the extra seeds of `ctl_soak` and `grant_train`. They pass in `make test` but give no coverage data. Negotiation is at 79.5 % of its lines (requests meeting operational-state loss, a resend or a replaced offer on a stalled port). |
 | Cover points not hit | `miss_late_c` and `miss_state_c` need a test; `powerup_together_c` and `sleep_reset_under_traffic_c` need redefining on the tests' stimulus; `local_time_wrap_c` is reached only by runs left out of coverage (`dv/coverage/exclusions.txt`). |
-| Failure in Verilator only | `ctl_revoke_request` (default build, seed 1) sees the request port offer a sleep request at cycle 812,946 that the model does not expect (`make test SIM=verilator`, and in `make coverage`). It passes in the team simulator. Not yet traced, so a testbench race in Verilator is not yet told apart from a design fault. `grant_time_wrap` needs more than the 30-minute run limit in Verilator. |
+| Failure in Verilator only | `grant_time_wrap` needs more than the 30-minute run limit in Verilator. |
 | CI time | On eight cores with the machine otherwise lightly loaded, the CI steps took: lint 4 s, design check 1 s, `make test` 735 s, `make coverage` 652 s, proofs 37 s, mutants 88 s, 25 minutes in all (127 CPU-minutes). That is within the half-hour aim here, but on two cores it would take over an hour. |
 | Crossing reset race | The arm and snapshot toggles now cross in one synchronizer stage more than the out-of-reset flags. The late resolution of a flag that made the old design take a cleared toggle as a transfer was shown only by forcing a synchronizer flop in a scratch bench, and no regression test reproduces it. |
 | Phase margin after reset | `sleep_after_reset_pos150` and `sleep_after_reset_neg150` pass with +528.4 and −524.1 cycles of phase error against the limit of 622, a thin margin. |
