@@ -278,12 +278,17 @@ module rbl_psm_timebase
 
   // Assertions
 `ifndef SYNTHESIS
-  // The synchronized Gray count moves one bit at a time while both sides are up
+  // The synchronized Gray count moves one bit at a time while both sides are
+  // up. A step is checked once the link has stayed up for the cycle after it,
+  // because a core flag that resolves a cycle late keeps the link up while the
+  // jump of a core reset arrives, and the count's jump detection handles that.
   a_gray_one_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) main_link && $past(
       main_link
+  ) && $past(
+      main_link, 2
   ) |-> $countones(
-      tick_gray_main ^ $past(tick_gray_main)
+      $past(tick_gray_main) ^ $past(tick_gray_main, 2)
   ) <= 1);
 `endif
 
