@@ -1276,6 +1276,154 @@ task automatic test_sleep_late_osc_start();
   check(!data[IRQ_OSC_FAULT], "oscillator fault interrupt for a late start");
 endtask
 
+// ---------------------------------------------------------------------------
+// Crossing reset race: a reset of one domain while a toggle crosses, with the
+// other side's view of the out-of-reset flag resolving a cycle late
+
+// Late resolution of the core's flag on the main side. The first flop of its
+// synchronizer samples the flag low at the first main edge after the reset
+// edge and is then held high for that cycle, as a metastable flop that settles
+// the wrong way would be. The whole chain is forced, because a bit of a
+// variable cannot be, and every stage still holds the old high value then.
+task automatic crossing_core_flag_late(input string what);
+  @(posedge clk);
+  #1;
+  check(u_dut.u_timebase.u_core_up_sync.chain_r[0] === 1'b0,
+        $sformatf("%s: core flag not sampled low at the first main edge after the reset", what));
+  force u_dut.u_timebase.u_core_up_sync.chain_r = '1;
+  @(negedge clk);
+  release u_dut.u_timebase.u_core_up_sync.chain_r;
+  @(posedge clk);
+  #1;
+  check(u_dut.u_timebase.core_up_main === 1'b1, $sformatf("%s: core flag fell before its late edge", what));
+  @(posedge clk);
+  #1;
+  check(u_dut.u_timebase.core_up_main === 1'b0, $sformatf("%s: core flag still high after its late edge", what));
+endtask
+
+// The same for the main flag in the sleep domain, from the first sleep edge
+// after a main reset
+task automatic crossing_main_flag_late(input string what);
+  @(posedge sleep_clk);
+  #1;
+  check(u_dut.u_timebase.u_main_up_sync.chain_r[0] === 1'b0,
+        $sformatf("%s: main flag not sampled low at the first sleep edge after the reset", what));
+  force u_dut.u_timebase.u_main_up_sync.chain_r = '1;
+  @(negedge sleep_clk);
+  release u_dut.u_timebase.u_main_up_sync.chain_r;
+  @(posedge sleep_clk);
+  #1;
+  check(u_dut.u_timebase.main_up_sleep === 1'b1, $sformatf("%s: main flag fell before its late edge", what));
+  @(posedge sleep_clk);
+  #1;
+  check(u_dut.u_timebase.main_up_sleep === 1'b0, $sformatf("%s: main flag still high after its late edge", what));
+endtask
+
+task automatic crossing_read_entries(output logic [31:0] count);
+  sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_ENTRY_CYCLIC), count);
+endtask
+
+// After a sleep reset: the timebase wake, no receiver-off state on the lost
+// core, the armed flag low and the prediction invalid
+task automatic crossing_check_sleep_reset(input int intervals, input logic [31:0] entries,
+                                          input int unsigned held_visits, input string what);
+  logic [31:0] data;
+  wait_deadline = cyc + 200_000;
+  wait_what = {what, ": timebase wake"};
+  wait (state_visits[ST_ACTIVE_HELD] != held_visits);
+  wait_deadline = 0;
+  wait_cycles(64);
+  check(sleep_intervals == intervals, $sformatf("%s: %0d receiver-off entries after the sleep reset", what,
+                                                sleep_intervals - intervals));
+  crossing_read_entries(data);
+  check(data == entries, $sformatf("%s: cyclic entry count %0d, %0d before the reset", what, data, entries));
+  sleep_read_status(data);
+  check(!data[11], {what, ": armed flag set after the sleep reset"});
+  check(pred_valid === 1'b0 || rx_sync === 1'b1, {what, ": prediction valid after the sleep reset"});
+  sleep_peek(ADDR_CAUSE, data);
+  check(data[2:0] == CAUSE_TIMEBASE, $sformatf("%s: wake cause %0d, expected timebase", what, data[2:0]));
+endtask
+
+// Three rounds, each followed by a checked sleep. The sleep domain resets
+// while an arm leaves the main side towards a core that acknowledged the one
+// before, then while the main side holds an acknowledged snapshot, and the
+// main domain resets once the core has acknowledged an arm. In each round the
+// cleared toggle differs from the other side's own, so it would read as a
+// transfer or an acknowledgment if it arrived before the flag.
+task automatic test_sleep_crossing_late_flag();
+  logic [31:0] entries;
+  int intervals;
+  int unsigned held_visits;
+  sleep_set_osc(70.0, 0.0);
+  sleep_start(.t_lowpower(40));
+  sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
+  sleep_one_interval(40, "first interval");
+
+  // Sleep reset, arm crossing
+  wait (u_dut.u_timebase.u_arm_xfer.req_r === 1'b1);
+  intervals = sleep_intervals;
+  crossing_read_entries(entries);
+  wait (u_dut.u_timebase.u_arm_xfer.req_r === 1'b0 && u_dut.u_timebase.u_arm_xfer.ack_r === 1'b1);
+  check(state == ST_SLEEP_AWARE, $sformatf("arm crossing in %s, not sleep-aware", state.name()));
+  held_visits = state_visits[ST_ACTIVE_HELD];
+  #1 sleep_rst_n = 1'b0;
+  @(posedge sleep_clk);
+  crossing_core_flag_late("sleep reset mid-arm");
+  @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  crossing_check_sleep_reset(intervals, entries, held_visits, "sleep reset mid-arm");
+  wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the sleep reset mid-arm");
+  sleep_one_interval(40, "interval after the sleep reset mid-arm");
+  check(sleep_intervals == intervals + 1, "one interval after the sleep reset mid-arm");
+  metric("phase_after_sleep_reset_mid_arm", $sformatf("%.1f", sleep_relock_error));
+
+  // Sleep reset, snapshot crossing
+  wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "cyclic entry before the snapshot round");
+  wait_cycles(4);
+  intervals = sleep_intervals;
+  crossing_read_entries(entries);
+  wait (u_dut.u_timebase.u_snap_xfer.ack_r === 1'b0);
+  wait (u_dut.u_timebase.u_snap_xfer.ack_r === 1'b1);
+  check(state == ST_ASLEEP, $sformatf("snapshot taken in %s, not asleep", state.name()));
+  held_visits = state_visits[ST_ACTIVE_HELD];
+  #1 sleep_rst_n = 1'b0;
+  @(posedge sleep_clk);
+  crossing_core_flag_late("sleep reset mid-snapshot");
+  @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  crossing_check_sleep_reset(intervals, entries, held_visits, "sleep reset mid-snapshot");
+  wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the sleep reset mid-snapshot");
+  sleep_one_interval(40, "interval after the sleep reset mid-snapshot");
+  check(sleep_intervals == intervals + 1, "one interval after the sleep reset mid-snapshot");
+  metric("phase_after_sleep_reset_mid_snapshot", $sformatf("%.1f", sleep_relock_error));
+
+  // Main reset, arm crossing
+  wait (u_dut.u_timebase.u_arm_xfer.ack_r === 1'b0);
+  wait (u_dut.u_timebase.u_arm_xfer.ack_r === 1'b1);
+  check(u_dut.u_timebase.u_arm_xfer.req_r === 1'b1, "main request toggle low when the core acknowledged");
+  intervals = sleep_intervals;
+  main_reset(100);
+  crossing_main_flag_late("main reset mid-arm");
+  check(state == ST_ACTIVE_HELD, "engine restarts in active-held");
+  wait_sync(400_000);
+  reg_write(ADDR_T_HOLD, 32'd0);
+  reg_write(ADDR_T_AWARE, 32'd1);
+  reg_write(ADDR_T_LOWPOWER, 32'd40);
+  reg_write(ADDR_T_LISTEN, 32'd4);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+    reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'd600);
+  end
+  reg_write(ADDR_EST_LOCK, 32'h0002_0008);
+  olt_allow(3'b110);
+  check(sleep_intervals == intervals, "receiver-off state after the main reset before sleep was enabled");
+  sleep_intervals = 0;
+  sleep_enter(MODE_CYCLIC, 8_000_000, "cyclic entry after the main reset mid-arm");
+  sleep_one_interval(40, "interval after the main reset mid-arm");
+  check(sleep_intervals == 1, "one interval for one arm after the main reset mid-arm");
+  metric("phase_after_main_reset_mid_arm", $sformatf("%.1f", sleep_relock_error));
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -1300,6 +1448,7 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_time_wrap": test_sleep_time_wrap();
     "sleep_est_time_wrap": test_sleep_est_time_wrap();
     "sleep_late_osc_start": test_sleep_late_osc_start();
+    "sleep_crossing_late_flag": test_sleep_crossing_late_flag();
     default: known = 1'b0;
   endcase
 endtask
