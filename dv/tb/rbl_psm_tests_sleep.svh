@@ -1330,7 +1330,7 @@ task automatic crossing_check_sleep_reset(input int intervals, input logic [31:0
   logic [31:0] data;
   wait_deadline = cyc + 200_000;
   wait_what = {what, ": timebase wake"};
-  wait (state_visits[ST_ACTIVE_HELD] != held_visits);
+  while (state_visits[ST_ACTIVE_HELD] == held_visits) @(posedge clk);
   wait_deadline = 0;
   wait_cycles(64);
   check(sleep_intervals == intervals, $sformatf("%s: %0d receiver-off entries after the sleep reset", what,
