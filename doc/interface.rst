@@ -212,7 +212,7 @@ Offset  Register      Bits    Field      Access  Reset, meaning
 0x054   EST_OUTLIER   15:0    THRESH     RW      64 cycles
 \                     23:16   RUN        RW      4
 0x058   EST_LOCK      15:0    BOUND      RW      8 cycles
-\                     23:16   RUN        RW      16
+\                     23:16   RUN        RW      64
 0x05C   RATIO_INT     14:0    INT        RW      read: current ratio, 18,984;
                                                  write: load value, reset 18,984
 0x060   RATIO_FRAC    31:0    FRAC       RW      read: fraction captured by the

@@ -477,6 +477,11 @@ the loaded ratio replaces the current one at once and the prediction restarts.
 With the default gains the ratio settles within 2 ppm of the true ratio within
 64 frames of a 50 ppm step, and acquires from the reset ratio at ±150 ppm.
 
+The default run of 64 updates is that settling time, so the first sleep after
+a reset starts from a settled ratio. The bound alone does not show settling. Near the nominal ratio e stays within 8 cycles from the first
+strobe, and a run of 16 then locked at +20 ppm with the ratio still 7 ppm off,
+which is about 940 cycles of phase error after a 200 ms sleep.
+
 Arming
 ~~~~~~
 

@@ -209,7 +209,7 @@ package rbl_psm_pkg;
   localparam logic [15:0] RST_OUTLIER_THRESH = 16'd64;
   localparam logic [7:0] RST_OUTLIER_RUN = 8'd4;
   localparam logic [15:0] RST_LOCK_BOUND = 16'd8;
-  localparam logic [7:0] RST_LOCK_RUN = 8'd16;
+  localparam logic [7:0] RST_LOCK_RUN = 8'd64;
   localparam logic [15:0] RST_DRIFT_GUARD = 16'h0BAA;
   localparam logic [CYC_W-1:0] RST_WDOG_THRESH = 24'd60_000;
   localparam logic [7:0] RST_WDOG_RUN = 8'd4;

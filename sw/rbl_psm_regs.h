@@ -200,7 +200,7 @@
 #define RBL_PSM_RST_OUTLIER_THRESH      64u
 #define RBL_PSM_RST_OUTLIER_RUN         4u
 #define RBL_PSM_RST_LOCK_BOUND          8u
-#define RBL_PSM_RST_LOCK_RUN            16u
+#define RBL_PSM_RST_LOCK_RUN            64u
 #define RBL_PSM_RST_RATIO_INT           18984u
 #define RBL_PSM_RST_RATIO_FRAC          0x60000000u
 #define RBL_PSM_RST_DRIFT_GUARD         0x0BAAu

@@ -72,7 +72,7 @@ static const rw_reg rw_regs[] = {
     {A_URGENT, 0x10Fu, 0u},
     {A_EST_GAIN, 0xFFFFFFFFu, 0x01004000u},
     {A_EST_OUTLIER, 0xFFFFFFu, 0x040040u},
-    {A_EST_LOCK, 0xFFFFFFu, 0x100008u},
+    {A_EST_LOCK, 0xFFFFFFu, 0x400008u},
     {A_DRIFT_GUARD, 0xFFFFu, 0x0BAAu},
     {A_WDOG, 0xFFFFFFFFu, 0x0400EA60u},
 };

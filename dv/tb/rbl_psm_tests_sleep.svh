@@ -668,7 +668,7 @@ task automatic test_sleep_watchful();
   metric("worst_phase_cycles", $sformatf("%.1f", abs_real(sleep_worst_relock_error)));
 endtask
 
-// Sleep requested right after reset at an extreme offset: no receiver-off
+// Sleep requested right after reset at a given offset: no receiver-off
 // interval before the estimator's lock run, then the target holds for the
 // longest sleep
 task automatic test_sleep_after_reset(input real offset);
@@ -1449,6 +1449,9 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_est_time_wrap": test_sleep_est_time_wrap();
     "sleep_late_osc_start": test_sleep_late_osc_start();
     "sleep_crossing_late_flag": test_sleep_crossing_late_flag();
+    "sleep_after_reset_pos20": test_sleep_after_reset(20.0);
+    "sleep_after_reset_neg20": test_sleep_after_reset(-20.0);
+    "sleep_after_reset_pos3": test_sleep_after_reset(3.0);
     default: known = 1'b0;
   endcase
 endtask
