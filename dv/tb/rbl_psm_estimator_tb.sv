@@ -245,7 +245,7 @@ module rbl_psm_estimator_tb
     set_osc(ppm, wander);
     cycles(16);
     load_ratio(rbl_drift_true_ratio(true_now()));
-    wait_lock(40, "from a loaded ratio");
+    wait_lock(int'(RST_LOCK_RUN) + 24, "from a loaded ratio");
     wait_strobes(2);
   endtask
 
@@ -310,7 +310,7 @@ module rbl_psm_estimator_tb
     $display("METRIC %s acquire_ppm_at_frame_64 %.3f", test_name, at_64);
     if (abs_real(at_64) > SETTLE_TARGET_PPM)
       fail($sformatf("ratio %.3f ppm off at frame 64 from reset at %.0f ppm", at_64, ppm));
-    wait_lock(32, "after acquisition");
+    wait_lock(int'(RST_LOCK_RUN), "after acquisition");
   endtask
 
   // Repeated sleeps with main-clock error: the wake error is far over the
@@ -432,13 +432,13 @@ module rbl_psm_estimator_tb
     wait_before_strobe();
     load_ratio(rbl_drift_true_ratio(true_now()));
     strobes_at_start = insync_strobes;
-    while (lock !== 1'b1 && insync_strobes < strobes_at_start + 40) @(cycle_done);
+    while (lock !== 1'b1 && insync_strobes < strobes_at_start + RST_LOCK_RUN + 24) @(cycle_done);
     $display("METRIC %s strobes_to_lock %0d", test_name, insync_strobes - strobes_at_start);
     if (insync_strobes - strobes_at_start < RST_LOCK_RUN)
       fail($sformatf(
            "lock after %0d strobes, the run is %0d", insync_strobes - strobes_at_start, RST_LOCK_RUN
            ));
-    if (lock !== 1'b1) fail("no lock 40 strobes after a ratio load");
+    if (lock !== 1'b1) fail($sformatf("no lock %0d strobes after a ratio load", RST_LOCK_RUN + 24));
     // A timebase fault clears lock and freezes the ratio
     wait_before_strobe();
     held_ratio = ratio;
