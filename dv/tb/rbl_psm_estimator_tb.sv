@@ -485,6 +485,10 @@ module rbl_psm_estimator_tb
     if (ratio !== RATIO_FW'(expected_sw >> (RATIO_SW_FRAC_W - FRAC_WIDTH)))
       fail("internal ratio differs from the loaded value");
     wait_lock(int'(RST_LOCK_RUN) + 40, "after a ratio load");
+    // The loop has settled by the lock and its updates are mostly zero, so
+    // load a ratio 6 ppm off first to have updates to find
+    load_ratio(rbl_drift_true_ratio(true_now()) * (1.0 + 6.0e-6));
+    wait_strobes(2);
     // Find the cycle where an update lands, then load in exactly that cycle
     wait_before_strobe();
     cycles(1);
