@@ -835,6 +835,7 @@ module rbl_psm_tb
   `include "rbl_psm_tests_control.svh"
   `include "rbl_psm_tests_sleep.svh"
   `include "rbl_psm_tests_grant.svh"
+  `include "rbl_psm_tests_pairs.svh"
 
   initial begin
     bit known;
@@ -857,6 +858,7 @@ module rbl_psm_tb
     run_control_test(test_name, known);
     if (!known) run_sleep_test(test_name, known);
     if (!known) run_grant_test(test_name, known);
+    if (!known) run_pairs_test(test_name, known);
     if (!known) tb_fail("unknown test");
     tb_pass();
   end

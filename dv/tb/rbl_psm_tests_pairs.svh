@@ -1,0 +1,567 @@
+// Tests of requests that meet on one register, field or request slot
+
+// ---------------------------------------------------------------------------
+// Port observers
+
+typedef struct {
+  longint cycle;
+  psm_state_e state;
+} pair_step_t;
+
+longint pair_setup_cycle = -1;
+longint pair_frame_cycle = -1;
+psm_state_e pair_state_prev = ST_ACTIVE_HELD;
+pair_step_t pair_path[$];
+
+always @(posedge clk) begin
+  if (psel && !penable) pair_setup_cycle = cyc - 1;
+  if (frame_sync === 1'b1) pair_frame_cycle = cyc - 1;
+  if (state !== pair_state_prev) pair_path.push_back('{cyc - 1, state});
+  pair_state_prev = state;
+end
+
+// First state changes seen since the path was cleared, as "STATE@cycle"
+function automatic string pair_path_text(input int count);
+  string text;
+  text = "";
+  for (int i = 0; i < count && i < pair_path.size(); i++)
+    text = {text, i > 0 ? " " : "", $sformatf("%s@%0d", pair_path[i].state.name(), pair_path[i].cycle)};
+  return text;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Stimulus at a given cycle
+
+// An APB access whose setup phase is in setup_cycle; a write takes effect in
+// the cycle after setup, its access cycle
+task automatic pair_access_at(input longint setup_cycle, input bit write, input logic [ADDR_W-1:0] addr,
+                              input logic [31:0] data, output logic [31:0] rdata);
+  int unsigned ticket;
+  if (cyc > setup_cycle - 1) tb_fail($sformatf("access at %0d asked for in cycle %0d", setup_cycle, cyc));
+  wait_cycles(setup_cycle - 1 - cyc);
+  @(negedge clk);
+  if (u_apb.busy || u_apb.queue.size() != 0) tb_fail("APB master busy before a timed access");
+  u_apb.queue.push_back('{write, addr, data, 4'hF});
+  u_apb.issued++;
+  ticket = u_apb.issued;
+  wait (u_apb.completed >= ticket);
+  rdata = u_apb.result_data[ticket];
+  if (u_apb.result_protocol[ticket] != "") tb_fail({"APB: ", u_apb.result_protocol[ticket]});
+  if (u_apb.result_error[ticket]) tb_fail($sformatf("APB: PSLVERR at 0x%03h", addr));
+  if (pair_setup_cycle != setup_cycle)
+    tb_fail($sformatf("access at 0x%03h set up in cycle %0d, wanted %0d", addr, pair_setup_cycle, setup_cycle));
+endtask
+
+task automatic pair_write_at(input longint access_cycle, input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+  logic [31:0] unused;
+  pair_access_at(access_cycle - 1, 1'b1, addr, data, unused);
+endtask
+
+task automatic pair_event_at(input longint event_cycle, input olt_event_e kind, input req_type_e ack_type);
+  if (cyc > event_cycle - 1) tb_fail($sformatf("OLT event at %0d asked for in cycle %0d", event_cycle, cyc));
+  wait_cycles(event_cycle - 1 - cyc);
+  @(negedge clk);
+  if (!u_olt.quiet()) tb_fail("OLT model busy before a timed event");
+  u_olt.send(kind, '0, ack_type);
+  @(posedge clk iff (olt_valid === 1'b1 && olt_event === kind && olt_ready === 1'b1));
+  if (cyc - 1 != event_cycle) tb_fail($sformatf("OLT event taken in cycle %0d, wanted %0d", cyc - 1, event_cycle));
+endtask
+
+task automatic pair_occ_at(input longint occ_cycle, input int unsigned value);
+  if (cyc > occ_cycle) tb_fail($sformatf("occupancy at %0d asked for in cycle %0d", occ_cycle, cyc));
+  wait_cycles(occ_cycle - cyc);
+  set_occ(0, value);
+endtask
+
+// ---------------------------------------------------------------------------
+// Common steps
+
+// Power saving off and every port quiet, then a doze request placed just
+// after a frame sync. Returns the cycle in which the aware timer expires,
+// which is the strobe of the next frame sync, two cycles after the port.
+task automatic pair_enter_doze_aware(output longint expiry);
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+  wait_pwr_settled(40_000);
+  while (!u_olt.quiet()) @(posedge clk);
+  wait_frame(20);
+  expiry = pair_frame_cycle + FRAME_CYCLES + 2;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 100, "doze-aware");
+  wait_cycles(2);
+  pair_path.delete();
+endtask
+
+task automatic pair_check_frame(input longint expiry);
+  if (pair_frame_cycle != expiry - 2)
+    tb_fail($sformatf("frame sync at %0d, the timing assumed %0d", pair_frame_cycle, expiry - 2));
+endtask
+
+task automatic pair_check_path(input string want, input int count, input string what);
+  string seen;
+  seen = pair_path_text(count);
+  $display("%s: %s", what, seen);
+  if (seen != want) tb_fail($sformatf("%s: states %s, expected %s", what, seen, want));
+endtask
+
+// ---------------------------------------------------------------------------
+// A wake cause in the cycle the aware timer would move the engine to doze.
+// Traffic reaches the engine two cycles after the port, and a software wake
+// or a cleared PS_EN one cycle after the write's access cycle. The cause
+// wins at the meeting, so doze is seen only when the cause comes a cycle late.
+
+task automatic test_pair_wake_at_entry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+
+  for (int cause = 0; cause < 3; cause++) begin
+    for (int offset = -1; offset <= 1; offset++) begin
+      longint expiry;
+      logic [31:0] entries;
+      logic [31:0] wakes;
+      logic [31:0] data;
+      int wake_index;
+      string what;
+      string want;
+      wake_index = cause == 0 ? CNT_WAKE_TRAFFIC : CNT_WAKE_SOFTWARE;
+      what = $sformatf("%s at offset %0d", cause == 0 ? "traffic" : cause == 1 ? "SW_WAKE" : "PS_EN clear",
+                       offset);
+      pair_enter_doze_aware(expiry);
+      counter_read(CNT_ENTRY_DOZE, entries);
+      counter_read(wake_index, wakes);
+
+      case (cause)
+        0: pair_occ_at(expiry - 2 + offset, 200);
+        1: pair_write_at(expiry - 1 + offset, ADDR_CTRL, ctrl_value(1'b1, 0, 1'b1));
+        default: pair_write_at(expiry - 1 + offset, ADDR_CTRL, ctrl_value(1'b0, 0));
+      endcase
+      wait_cycles(expiry + 8 - cyc);
+      clear_occ();
+      pair_check_frame(expiry);
+
+      if (offset > 0) begin
+        want = $sformatf("ST_DOZE@%0d ST_ACTIVE_HELD@%0d", expiry + 1, expiry + 2);
+        pair_check_path(want, 2, what);
+      end else begin
+        want = $sformatf("ST_ACTIVE_HELD@%0d", expiry + 1 + offset);
+        pair_check_path(want, 1, what);
+      end
+      expect_counter(CNT_ENTRY_DOZE, longint'(entries) + (offset > 0 ? 1 : 0), {what, ": doze entries"});
+      expect_counter(wake_index, longint'(wakes) + 1, {what, ": wakes"});
+      reg_read(ADDR_CAUSE, data);
+      check(data[2:0] == (cause == 0 ? CAUSE_TRAFFIC : CAUSE_SOFTWARE), $sformatf("%s: CAUSE reads %0d", what,
+                                                                                 data[2:0]));
+    end
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// A counter written in the cycle it increments. The write lands in the cycle
+// after its access cycle, so the write and the increment meet when the access
+// is one cycle before the increment. An access one cycle later loses the
+// increment; that outcome pins the meeting.
+
+string pair_errors = "";
+
+task automatic pair_counter_sweep_check(input int index, input logic [31:0] written, input int offset,
+                                        input string what);
+  logic [31:0] data;
+  logic [31:0] want;
+  wait_cycles(20);
+  counter_read(index, data);
+  want = offset > 0 || written == 32'hFFFF_FFFF ? written : written + 1;
+  $display("%s at offset %0d: wrote 0x%08h, reads 0x%08h", what, offset, written, data);
+  if (data != want)
+    pair_errors = {pair_errors, $sformatf("; %s at offset %0d: counter reads 0x%08h after writing 0x%08h, expected 0x%08h",
+                                          what, offset, data, written, want)};
+endtask
+
+task automatic test_pair_counter_write();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+
+  // Mismatched acknowledgment: registered at the port, decided in the next
+  // cycle, counted by the pulse in the cycle after. The last pass writes the
+  // saturated value at the meeting.
+  for (int pass = 0; pass < 4; pass++) begin
+    int offset;
+    logic [31:0] written;
+    longint event_cycle;
+    offset = pass == 3 ? 0 : pass - 1;
+    written = pass == 3 ? 32'hFFFF_FFFF : 32'd1000 + 32'(pass) * 100;
+    wait_cycles(50);
+    event_cycle = cyc + 10;
+    fork
+      pair_event_at(event_cycle, OLT_ACK, REQ_WATCH);
+      pair_write_at(event_cycle + 1 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH), written);
+    join
+    pair_counter_sweep_check(CNT_ACK_MISMATCH, written, offset, "mismatched acknowledgment");
+  end
+
+  // Doze entry, counted in the first cycle of doze
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    logic [31:0] written;
+    written = 32'd2000 + 32'(offset + 1) * 100;
+    pair_enter_doze_aware(expiry);
+    pair_write_at(expiry + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ENTRY_DOZE), written);
+    wait_cycles(expiry + 8 - cyc);
+    pair_check_frame(expiry);
+    pair_check_path($sformatf("ST_DOZE@%0d", expiry + 1), 1, "doze entry");
+    pair_counter_sweep_check(CNT_ENTRY_DOZE, written, offset, "doze entry");
+  end
+
+  // Traffic wake from doze, counted in the first cycle of active-held,
+  // three cycles after the occupancy at the port
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint occ_cycle;
+    logic [31:0] written;
+    written = 32'd3000 + 32'(offset + 1) * 100;
+    pair_enter_doze_aware(expiry);
+    wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+    wait_cycles(100);
+    pair_path.delete();
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_write_at(occ_cycle + 2 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_WAKE_TRAFFIC), written);
+    join
+    wait_cycles(10);
+    clear_occ();
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", occ_cycle + 3), 1, "traffic wake");
+    pair_counter_sweep_check(CNT_WAKE_TRAFFIC, written, offset, "traffic wake");
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  if (pair_errors != "") tb_fail(pair_errors.substr(2, pair_errors.len() - 1));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// An interrupt bit cleared in the cycle hardware sets it. The clear takes
+// effect at the end of its access cycle and the bit stays set when the set
+// pulse is in that cycle. o_irq follows, with only that cause enabled.
+
+task automatic pair_irq_check(input int bit_index, input int offset, input string what);
+  logic [31:0] data;
+  bit want;
+  wait_cycles(20);
+  reg_read(ADDR_IRQ_STATUS, data);
+  want = offset <= 0;
+  $display("%s at offset %0d: IRQ_STATUS 0x%02h, o_irq %b", what, offset, data[7:0], irq);
+  if (data[bit_index] != want)
+    tb_fail($sformatf("%s at offset %0d: IRQ_STATUS bit %0d is %0b, expected %0b", what, offset, bit_index,
+                      data[bit_index], want));
+  if (irq !== want) tb_fail($sformatf("%s at offset %0d: o_irq %b, expected %0b", what, offset, irq, want));
+endtask
+
+task automatic test_pair_irq_clear();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+
+  // Entry bit, set in the first cycle of doze
+  reg_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_ENTRY);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    pair_enter_doze_aware(expiry);
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    pair_write_at(expiry + 1 + offset, ADDR_IRQ_STATUS, 32'(1) << IRQ_ENTRY);
+    wait_cycles(expiry + 8 - cyc);
+    pair_check_frame(expiry);
+    pair_check_path($sformatf("ST_DOZE@%0d", expiry + 1), 1, "doze entry");
+    pair_irq_check(IRQ_ENTRY, offset, "entry interrupt");
+  end
+
+  // Wake bit, set in the first cycle of active-held
+  reg_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_WAKE);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint occ_cycle;
+    pair_enter_doze_aware(expiry);
+    wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    wait_cycles(100);
+    pair_path.delete();
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_write_at(occ_cycle + 3 + offset, ADDR_IRQ_STATUS, 32'(1) << IRQ_WAKE);
+    join
+    wait_cycles(10);
+    clear_occ();
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", occ_cycle + 3), 1, "traffic wake");
+    pair_irq_check(IRQ_WAKE, offset, "wake interrupt");
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// A doze acknowledgment that acts in the cycle the one-frame retry interval
+// expires. The acknowledgment acts one cycle after the port and the interval
+// expires at the strobe, two cycles after the frame sync. A retry is counted
+// and the request sent again only when the acknowledgment is a cycle late.
+
+task automatic test_pair_ack_at_retry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(3));
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    int unsigned sent;
+    logic [31:0] retries;
+    logic [31:0] mismatches;
+    string what;
+    what = $sformatf("acknowledgment at retry offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_REQ_RETRY, retries);
+    counter_read(CNT_ACK_MISMATCH, mismatches);
+    sent = u_olt.sent_count[REQ_DOZE];
+    u_olt.ignore_next[REQ_DOZE] = 2;
+    wait_frame(20);
+    expiry = pair_frame_cycle + FRAME_CYCLES + 2;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+
+    pair_event_at(expiry - 1 + offset, OLT_ACK, REQ_DOZE);
+    wait_state(ST_DOZE, 2 * FRAME_CYCLES, {what, ": doze"});
+    wait_cycles(1000);
+    pair_check_frame(expiry);
+    u_olt.ignore_next[REQ_DOZE] = 0;
+
+    expect_counter(CNT_REQ_RETRY, longint'(retries) + (offset > 0 ? 1 : 0), {what, ": retries"});
+    expect_counter(CNT_ACK_MISMATCH, longint'(mismatches), {what, ": mismatched acknowledgments"});
+    check(u_olt.sent_count[REQ_DOZE] == sent + (offset > 0 ? 2 : 1),
+          $sformatf("%s: %0d doze requests sent", what, u_olt.sent_count[REQ_DOZE] - sent));
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// A doze acknowledgment that acts in the cycle a traffic wake hands an awake
+// request over while the doze request is in flight. The awake request is
+// handed over in the first cycle of active-held, three cycles after the
+// occupancy. At the meeting the doze request is acknowledged, not superseded.
+// A cycle later it is superseded and the late acknowledgment is mismatched.
+
+task automatic test_pair_ack_at_supersede();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(16), .retry_limit(3));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint occ_cycle;
+    int unsigned sent;
+    logic [31:0] supersedes;
+    logic [31:0] mismatches;
+    logic [31:0] retries;
+    string what;
+    what = $sformatf("acknowledgment at supersede offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_REQ_SUPERSEDE, supersedes);
+    counter_read(CNT_ACK_MISMATCH, mismatches);
+    counter_read(CNT_REQ_RETRY, retries);
+    sent = u_olt.sent_count[REQ_DOZE];
+    u_olt.ignore_next[REQ_DOZE] = 1;
+    wait_frame(20);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    wait_cycles(100);
+    pair_path.delete();
+
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_event_at(occ_cycle + 2 + offset, OLT_ACK, REQ_DOZE);
+    join
+    wait_cycles(10);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    clear_occ();
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", occ_cycle + 3), 1, what);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    wait_cycles(100);
+
+    expect_counter(CNT_REQ_SUPERSEDE, longint'(supersedes) + (offset > 0 ? 1 : 0), {what, ": supersedes"});
+    expect_counter(CNT_ACK_MISMATCH, longint'(mismatches) + (offset > 0 ? 1 : 0),
+                   {what, ": mismatched acknowledgments"});
+    expect_counter(CNT_REQ_RETRY, longint'(retries), {what, ": retries"});
+    check(state_visits[ST_DOZE] == 0, {what, ": doze never entered"});
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Ratio helpers. The ratio is handled as 15.32 in a longint.
+
+function automatic longint pair_ratio(input logic [31:0] int_part, input logic [31:0] frac_part);
+  return (longint'(int_part[14:0]) << 32) | longint'(frac_part);
+endfunction
+
+function automatic longint pair_frac_mask();
+  return (longint'(1) << 47) - (longint'(1) << (32 - FRAC_WIDTH));
+endfunction
+
+task automatic pair_read_ratio(output longint ratio);
+  logic [31:0] int_part;
+  logic [31:0] frac_part;
+  reg_read(ADDR_RATIO_INT, int_part);
+  reg_read(ADDR_RATIO_FRAC, frac_part);
+  ratio = pair_ratio(int_part, frac_part);
+endtask
+
+task automatic pair_stage_ratio(input longint ratio);
+  reg_write(ADDR_RATIO_INT, 32'(ratio >> 32));
+  reg_write(ADDR_RATIO_FRAC, ratio[31:0]);
+endtask
+
+// Load a ratio two cycles per tick above the true one, so every accepted
+// update that follows carries a phase error of several cycles
+task automatic pair_detune_ratio(output longint base);
+  longint ratio;
+  // past the estimator's first samples after reset, which may be rejected
+  repeat (4) wait_frame();
+  wait_cycles(200);
+  pair_read_ratio(ratio);
+  base = ((ratio >> 32) + 2) << 32;
+  pair_stage_ratio(base);
+  reg_write(ADDR_RATIO_LOAD, 32'h1);
+  rbl_psm_model_ratio_unknown(model);
+endtask
+
+// ---------------------------------------------------------------------------
+// RATIO_LOAD in the cycle the estimator writes an update. The estimator takes
+// its strobe one cycle after the frame sync at the port and the ratio changes
+// 39 cycles after that, so the update is written at the end of the 39th cycle
+// after the port (pair_ratio_read sees it there). The load pulses in the cycle
+// after the write's access cycle. From the meeting on the loaded value must
+// stand. A load while the update is still running may either keep or drop the
+// update, because the documents do not say, so we accept both there.
+
+task automatic test_pair_ratio_load();
+  longint base;
+  logic [31:0] gain;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_read(ADDR_EST_GAIN, gain);
+  pair_detune_ratio(base);
+
+  for (int offset = -2; offset <= 2; offset++) begin
+    longint loaded;
+    longint want;
+    longint kept;
+    longint seen;
+    longint frame;
+    logic [31:0] error;
+    string what;
+    what = $sformatf("RATIO_LOAD at offset %0d", offset);
+    loaded = base + (longint'(offset + 3) << 28);
+    pair_stage_ratio(loaded);
+
+    // the first strobe after a load restarts the prediction, the second updates
+    wait_frame();
+    wait_frame();
+    frame = cyc - 1;
+    pair_write_at(frame + 38 + offset, ADDR_RATIO_LOAD, 32'h1);
+    rbl_psm_model_ratio_unknown(model);
+    wait_cycles(frame + 400 - cyc);
+    reg_read(ADDR_EST_ERR, error);
+    pair_read_ratio(seen);
+    check(pair_frame_cycle == frame, {what, ": no frame sync in between"});
+
+    want = loaded & pair_frac_mask();
+    kept = want + ((longint'(gain[31:16]) * longint'(signed'(error))) << 16);
+    $display("%s: EST_ERR %0d, ratio 0x%012h, loaded 0x%012h, with the update 0x%012h", what, signed'(error), seen,
+             want, kept);
+    check(signed'(error) != 0 && signed'(error) > -64 && signed'(error) < 64,
+          {what, ": the update carries an accepted phase error"});
+    if (seen != want && !(offset < 0 && seen == kept))
+      tb_fail($sformatf("%s: ratio 0x%012h, expected 0x%012h", what, seen, want));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// RATIO_INT read across the cycle the estimator changes the ratio. The
+// loaded ratio sits just above an integer and the update takes it below, so
+// an integer from one cycle and a fraction from another cannot pass. Reads
+// at seven setups around the change must each give the old or the new pair,
+// and both must be seen.
+
+task automatic test_pair_ratio_read();
+  longint base;
+  int olds;
+  int news;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  pair_detune_ratio(base);
+  olds = 0;
+  news = 0;
+
+  for (int offset = -3; offset <= 3; offset++) begin
+    longint loaded;
+    longint old_ratio;
+    longint new_ratio;
+    longint snap;
+    longint frame;
+    logic [31:0] int_part;
+    logic [31:0] frac_part;
+    string what;
+    what = $sformatf("RATIO_INT read at offset %0d", offset);
+    loaded = base | 64'h0010_0000;
+    wait_frame(200);
+    pair_stage_ratio(loaded);
+    reg_write(ADDR_RATIO_LOAD, 32'h1);
+    rbl_psm_model_ratio_unknown(model);
+    wait_frame(200);
+    pair_read_ratio(old_ratio);
+
+    wait_frame();
+    frame = cyc - 1;
+    pair_access_at(frame + 38 + offset, 1'b0, ADDR_RATIO_INT, 32'h0, int_part);
+    rbl_psm_model_note_read(model, int'(ADDR_RATIO_INT));
+    reg_read(ADDR_RATIO_FRAC, frac_part);
+    snap = pair_ratio(int_part, frac_part);
+    wait_cycles(frame + 400 - cyc);
+    pair_read_ratio(new_ratio);
+    check(pair_frame_cycle == frame, {what, ": no frame sync in between"});
+
+    $display("%s: old 0x%012h, read 0x%012h, new 0x%012h", what, old_ratio, snap, new_ratio);
+    check((old_ratio >> 32) != (new_ratio >> 32), {what, ": the update crosses an integer"});
+    if (snap == old_ratio) olds++;
+    else if (snap == new_ratio) news++;
+    else tb_fail($sformatf("%s: read 0x%012h, neither the old 0x%012h nor the new 0x%012h", what, snap,
+                           old_ratio, new_ratio));
+  end
+  check(olds > 0 && news > 0, $sformatf("reads saw %0d old and %0d new ratios, the change lay outside them", olds,
+                                        news));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatcher
+
+task automatic run_pairs_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "pair_wake_at_entry": test_pair_wake_at_entry();
+    "pair_counter_write": test_pair_counter_write();
+    "pair_irq_clear": test_pair_irq_clear();
+    "pair_ack_at_retry": test_pair_ack_at_retry();
+    "pair_ack_at_supersede": test_pair_ack_at_supersede();
+    "pair_ratio_load": test_pair_ratio_load();
+    "pair_ratio_read": test_pair_ratio_read();
+    default: known = 1'b0;
+  endcase
+endtask
