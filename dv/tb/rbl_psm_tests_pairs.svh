@@ -447,9 +447,9 @@ endtask
 // its strobe one cycle after the frame sync at the port and the ratio changes
 // 39 cycles after that, so the update is written at the end of the 39th cycle
 // after the port (pair_ratio_read sees it there). The load pulses in the cycle
-// after the write's access cycle. From the meeting on the loaded value must
-// stand. A load while the update is still running may either keep or drop the
-// update, because the documents do not say, so we accept both there.
+// after the write's access cycle. The loaded value must stand at every offset,
+// because a load also abandons an update that is still running. The value the
+// update would have given is printed to show that the update was a real one.
 
 task automatic test_pair_ratio_load();
   longint base;
@@ -487,7 +487,7 @@ task automatic test_pair_ratio_load();
              want, kept);
     check(signed'(error) != 0 && signed'(error) > -64 && signed'(error) < 64,
           {what, ": the update carries an accepted phase error"});
-    if (seen != want && !(offset < 0 && seen == kept))
+    if (seen != want)
       tb_fail($sformatf("%s: ratio 0x%012h, expected 0x%012h", what, seen, want));
   end
   finish_control_test();
@@ -550,6 +550,142 @@ task automatic test_pair_ratio_read();
 endtask
 
 // ---------------------------------------------------------------------------
+// A counter read set up around the cycle a mismatched acknowledgment bumps it.
+// The increment is in the cycle of the outcome pulse, two cycles after the
+// event at the port, and a read whose first access cycle is that cycle still
+// returns the old count. So reads set up up to one cycle after the event see
+// the old count and later ones the new, and the read after always shows it.
+
+task automatic test_pair_counter_read();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  for (int offset = -1; offset <= 3; offset++) begin
+    logic [31:0] earlier;
+    logic [31:0] meeting;
+    logic [31:0] later;
+    longint event_cycle;
+    counter_read(CNT_ACK_MISMATCH, earlier);
+    wait_cycles(50);
+    event_cycle = cyc + 10;
+    fork
+      pair_event_at(event_cycle, OLT_ACK, REQ_WATCH);
+      pair_access_at(event_cycle + 1 + offset, 1'b0, ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH), 32'h0, meeting);
+    join
+    rbl_psm_model_note_read(model, int'(ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH)));
+    counter_read(CNT_ACK_MISMATCH, later);
+    $display("counter read set up at event + %0d: %0d before, %0d in the sweep, %0d after", 1 + offset, earlier, meeting,
+             later);
+    check(later == earlier + 1, $sformatf("read after the increment gives %0d, expected %0d", later, earlier + 1));
+    if (meeting != (offset <= 0 ? earlier : later))
+      tb_fail($sformatf("counter read set up at event + %0d gives %0d, expected %0d", 1 + offset, meeting,
+                        offset <= 0 ? earlier : later));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Operational state lost, acting in the cycle a traffic wake hands an awake
+// request over while the doze request is in flight. The loss drops the doze
+// request first, so nothing is superseded. One cycle late, the awake request
+// supersedes the doze request earlier the loss.
+
+task automatic test_pair_loss_at_handover();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(16), .retry_limit(3));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint occ_cycle;
+    int unsigned sent;
+    int unsigned awake_sent;
+    logic [31:0] supersedes;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("loss at hand-over offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    olt_allow(3'b001);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_REQ_SUPERSEDE, supersedes);
+    sent = u_olt.sent_count[REQ_DOZE];
+    awake_sent = u_olt.sent_count[REQ_AWAKE];
+    u_olt.ignore_next[REQ_DOZE] = 1;
+    wait_frame(20);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    wait_cycles(100);
+    pair_path.delete();
+
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_event_at(occ_cycle + 2 + offset, OLT_OS_LOST, REQ_AWAKE);
+    join
+    wait_cycles(10);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    clear_occ();
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", occ_cycle + 3), 1, what);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    wait_cycles(100);
+
+    expect_counter(CNT_REQ_SUPERSEDE, longint'(supersedes) + (offset > 0 ? 1 : 0), {what, ": supersedes"});
+    reg_read(ADDR_STATUS, data);
+    check(data[8:6] == 3'b000, $sformatf("%s: sleep-allow mask %b after the loss", what, data[8:6]));
+    check(u_olt.sent_count[REQ_AWAKE] == awake_sent + 1, $sformatf("%s: %0d awake requests sent", what,
+                                                                    u_olt.sent_count[REQ_AWAKE] - awake_sent));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// A traffic wake that hands its awake request over in the cycle the doze
+// request's one-frame retry interval expires. The supersede wins, so no retry
+// is counted. One cycle late, the retry is counted first.
+
+task automatic test_pair_supersede_at_retry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(3));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    int unsigned sent;
+    logic [31:0] retries;
+    logic [31:0] supersedes;
+    string what;
+    what = $sformatf("supersede at retry offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_REQ_RETRY, retries);
+    counter_read(CNT_REQ_SUPERSEDE, supersedes);
+    sent = u_olt.sent_count[REQ_DOZE];
+    u_olt.ignore_next[REQ_DOZE] = 2;
+    wait_frame(20);
+    expiry = pair_frame_cycle + FRAME_CYCLES + 2;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    pair_path.delete();
+
+    // the awake request is handed over three cycles after the occupancy
+    pair_occ_at(expiry - 3 + offset, 200);
+    wait_cycles(expiry + 10 - cyc);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    clear_occ();
+    pair_check_frame(expiry);
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", expiry + offset), 1, what);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    wait_cycles(2000);
+    u_olt.ignore_next[REQ_DOZE] = 0;
+
+    expect_counter(CNT_REQ_RETRY, longint'(retries) + (offset > 0 ? 1 : 0), {what, ": retries"});
+    expect_counter(CNT_REQ_SUPERSEDE, longint'(supersedes) + 1, {what, ": supersedes"});
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -562,6 +698,9 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_ack_at_supersede": test_pair_ack_at_supersede();
     "pair_ratio_load": test_pair_ratio_load();
     "pair_ratio_read": test_pair_ratio_read();
+    "pair_counter_read": test_pair_counter_read();
+    "pair_loss_at_handover": test_pair_loss_at_handover();
+    "pair_supersede_at_retry": test_pair_supersede_at_retry();
     default: known = 1'b0;
   endcase
 endtask
