@@ -160,10 +160,10 @@ task automatic test_pair_wake_at_entry();
 endtask
 
 // ---------------------------------------------------------------------------
-// A counter written in the cycle it increments. The write lands in the cycle
-// after its access cycle, so the write and the increment meet when the access
-// is one cycle before the increment. An access one cycle later loses the
-// increment; that outcome pins the meeting.
+// A counter written in the cycle it increments. An event counts at the end of
+// its pulse cycle, and a write whose access cycle is the pulse cycle or
+// earlier keeps the increment. An access one cycle later loses it, which pins
+// the meeting.
 
 string pair_errors = "";
 
@@ -185,8 +185,8 @@ task automatic test_pair_counter_write();
   reg_write(ADDR_THRESH_BASE, 32'd100);
 
   // Mismatched acknowledgment: registered at the port, decided in the next
-  // cycle, counted by the pulse in the cycle after. The last pass writes the
-  // saturated value at the meeting.
+  // cycle, pulsed in the cycle after. The last pass writes the saturated
+  // value at the meeting.
   for (int pass = 0; pass < 4; pass++) begin
     int offset;
     logic [31:0] written;
@@ -197,7 +197,7 @@ task automatic test_pair_counter_write();
     event_cycle = cyc + 10;
     fork
       pair_event_at(event_cycle, OLT_ACK, REQ_WATCH);
-      pair_write_at(event_cycle + 1 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH), written);
+      pair_write_at(event_cycle + 2 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ACK_MISMATCH), written);
     join
     pair_counter_sweep_check(CNT_ACK_MISMATCH, written, offset, "mismatched acknowledgment");
   end
@@ -209,7 +209,7 @@ task automatic test_pair_counter_write();
     logic [31:0] written;
     written = 32'd2000 + 32'(offset + 1) * 100;
     pair_enter_doze_aware(expiry);
-    pair_write_at(expiry + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ENTRY_DOZE), written);
+    pair_write_at(expiry + 1 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_ENTRY_DOZE), written);
     wait_cycles(expiry + 8 - cyc);
     pair_check_frame(expiry);
     pair_check_path($sformatf("ST_DOZE@%0d", expiry + 1), 1, "doze entry");
@@ -230,7 +230,7 @@ task automatic test_pair_counter_write();
     occ_cycle = cyc + 10;
     fork
       pair_occ_at(occ_cycle, 200);
-      pair_write_at(occ_cycle + 2 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_WAKE_TRAFFIC), written);
+      pair_write_at(occ_cycle + 3 + offset, ADDR_COUNTER_BASE + 12'(4 * CNT_WAKE_TRAFFIC), written);
     join
     wait_cycles(10);
     clear_occ();
