@@ -686,6 +686,189 @@ task automatic test_pair_supersede_at_retry();
 endtask
 
 // ---------------------------------------------------------------------------
+// CTRL written in the cycle the engine would leave active-free. SW_WAKE in
+// the same write as PS_EN pulses in the first cycle entry is possible, which
+// blocks entry for that cycle only. For PS_EN and MODE the entry is released
+// by clearing the occupancy that held it, so the engine leaves active-free two
+// cycles after the port and a write with that access cycle meets it.
+
+task automatic pair_ctrl_ready(input bit traffic);
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+  wait_pwr_settled(40_000);
+  while (!u_olt.quiet()) @(posedge clk);
+  if (traffic) begin
+    set_occ(0, 200);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  end
+  wait_cycles(20);
+  pair_path.delete();
+endtask
+
+task automatic test_pair_ctrl_at_entry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+
+  // SW_WAKE with PS_EN
+  for (int wake = 0; wake < 2; wake++) begin
+    longint access_cycle;
+    logic [31:0] wakes;
+    logic [31:0] cause;
+    logic [31:0] data;
+    string what;
+    what = wake ? "PS_EN with SW_WAKE" : "PS_EN alone";
+    pair_ctrl_ready(1'b0);
+    counter_read(CNT_WAKE_SOFTWARE, wakes);
+    reg_read(ADDR_CAUSE, cause);
+    access_cycle = cyc + 10;
+    pair_write_at(access_cycle, ADDR_CTRL, ctrl_value(1'b1, 0, wake[0]));
+    wait_cycles(20);
+    pair_check_path($sformatf("ST_DOZE_AWARE@%0d", access_cycle + 2 + wake), 1, what);
+    expect_counter(CNT_WAKE_SOFTWARE, longint'(wakes), {what, ": software wakes"});
+    reg_read(ADDR_CAUSE, data);
+    check(data == cause, $sformatf("%s: CAUSE %0d, was %0d", what, data, cause));
+  end
+
+  // PS_EN cleared, then MODE set to none, around the cycle of entry
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int offset = -1; offset <= 1; offset++) begin
+      longint occ_cycle;
+      int unsigned sent;
+      logic [31:0] wakes;
+      logic [31:0] data;
+      string what;
+      string want;
+      what = $sformatf("%s at offset %0d", kind == 0 ? "PS_EN clear" : "MODE none", offset);
+      pair_ctrl_ready(1'b1);
+      counter_read(CNT_WAKE_SOFTWARE, wakes);
+      sent = u_olt.sent_count[REQ_DOZE];
+      occ_cycle = cyc + 10;
+      fork
+        pair_occ_at(occ_cycle, 0);
+        pair_write_at(occ_cycle + 2 + offset, ADDR_CTRL, kind == 0 ? ctrl_value(1'b0, 0) : ctrl_value(1'b1, 3));
+      join
+      wait_cycles(1000);
+      if (offset < 0) want = "";
+      else if (kind == 0)
+        want = $sformatf("ST_DOZE_AWARE@%0d ST_ACTIVE_HELD@%0d", occ_cycle + 3, occ_cycle + 4 + offset);
+      else want = $sformatf("ST_DOZE_AWARE@%0d", occ_cycle + 3);
+      pair_check_path(want, kind == 0 ? 2 : 1, what);
+      expect_counter(CNT_WAKE_SOFTWARE, longint'(wakes) + (kind == 0 && offset >= 0 ? 1 : 0), {what, ": software wakes"});
+      check(u_olt.sent_count[REQ_DOZE] == sent + (offset >= 0 ? 1 : 0),
+            $sformatf("%s: %0d doze requests sent", what, u_olt.sent_count[REQ_DOZE] - sent));
+      if (kind == 0 && offset >= 0) begin
+        reg_read(ADDR_CAUSE, data);
+        check(data[2:0] == CAUSE_SOFTWARE, $sformatf("%s: CAUSE %0d", what, data[2:0]));
+      end
+    end
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// PWR_FAULT bit cleared in the cycle a timeout sets it. A transmitter domain
+// held in its power-down times out, and the fault pulses TIMEOUT + 1 cycles
+// after its request first shows the change on o_pwr_req. The interrupt cause
+// is set in every case and is not cleared by the PWR_FAULT write.
+
+task automatic test_pair_fault_clear();
+  int domain;
+  domain = -1;
+  for (int d = NUM_DOMAINS - 1; d >= 0; d--) if (DOMAIN_KIND[d] == DK_TX) domain = d;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'(1) << IRQ_PWR_FAULT);
+  reg_write(ADDR_TIMEOUT_BASE + 12'(4 * domain), 32'd3000);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint fall_cycle;
+    logic [31:0] timeouts;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("PWR_FAULT clear at offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    reg_write(ADDR_PWR_FAULT, 32'hFF);
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    counter_read(CNT_PWR_TIMEOUT, timeouts);
+    u_pmu.set_stuck(domain, 1'b0, 1'b1);
+    pair_enter_doze_aware(expiry);
+    @(posedge clk iff pwr_req[domain] === 1'b0);
+    fall_cycle = cyc - 1;
+
+    // The model places a timeout only within a window of cycles, so it cannot
+    // judge this read or the interrupt line near it; we check both here.
+    rbl_psm_model_irq_unknown(model, IRQ_PWR_FAULT);
+    pair_write_at(fall_cycle + 3000 + 1 + offset, ADDR_PWR_FAULT, 32'(1) << domain);
+    wait_cycles(20);
+    pair_access_at(cyc + 5, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
+    $display("%s: PWR_FAULT 0x%02h, o_irq %b", what, data[7:0], irq);
+    check(data[domain] == (offset <= 0), $sformatf("%s: PWR_FAULT bit %0d is %0b", what, domain, data[domain]));
+    reg_read(ADDR_IRQ_STATUS, data);
+    check(data[IRQ_PWR_FAULT] == 1'b1, {what, ": power-fault interrupt bit set"});
+    check(irq === 1'b1, {what, ": o_irq high"});
+    expect_counter(CNT_PWR_TIMEOUT, longint'(timeouts) + 1, {what, ": timeouts"});
+    u_pmu.set_stuck(domain, 1'b0, 1'b0);
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_pwr_settled(40_000);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// RATIO_INT staged in the cycle the estimator writes an update. The read-back
+// ratio follows the estimator alone, by exactly Ki times EST_ERR, and the
+// staged integer reaches the ratio only at the next RATIO_LOAD.
+
+task automatic test_pair_ratio_stage();
+  longint base;
+  longint staged;
+  logic [31:0] gain;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_read(ADDR_EST_GAIN, gain);
+  pair_detune_ratio(base);
+  staged = base + (longint'(3) << 32);
+  wait_frame(200);
+  wait_frame(200);
+
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint old_ratio;
+    longint new_ratio;
+    longint want;
+    longint frame;
+    logic [31:0] error;
+    string what;
+    what = $sformatf("RATIO_INT staged at offset %0d", offset);
+    pair_read_ratio(old_ratio);
+    wait_frame();
+    frame = cyc - 1;
+    pair_write_at(frame + 39 + offset, ADDR_RATIO_INT, 32'(staged >> 32));
+    wait_cycles(frame + 400 - cyc);
+    reg_read(ADDR_EST_ERR, error);
+    pair_read_ratio(new_ratio);
+    want = old_ratio + ((longint'(gain[31:16]) * longint'(signed'(error))) << 16);
+    $display("%s: old 0x%012h, EST_ERR %0d, new 0x%012h", what, old_ratio, signed'(error), new_ratio);
+    check(signed'(error) != 0 && signed'(error) > -64 && signed'(error) < 64,
+          {what, ": the update carries an accepted phase error"});
+    if (new_ratio != want) tb_fail($sformatf("%s: ratio 0x%012h, expected 0x%012h", what, new_ratio, want));
+  end
+
+  reg_write(ADDR_RATIO_LOAD, 32'h1);
+  begin
+    longint loaded;
+    pair_read_ratio(loaded);
+    if (loaded != (staged & pair_frac_mask()))
+      tb_fail($sformatf("ratio 0x%012h after the load, expected the staged 0x%012h", loaded, staged));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -701,6 +884,9 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_counter_read": test_pair_counter_read();
     "pair_loss_at_handover": test_pair_loss_at_handover();
     "pair_supersede_at_retry": test_pair_supersede_at_retry();
+    "pair_ctrl_at_entry": test_pair_ctrl_at_entry();
+    "pair_fault_clear": test_pair_fault_clear();
+    "pair_ratio_stage": test_pair_ratio_stage();
     default: known = 1'b0;
   endcase
 endtask
