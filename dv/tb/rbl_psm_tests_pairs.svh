@@ -869,6 +869,49 @@ task automatic test_pair_ratio_stage();
 endtask
 
 // ---------------------------------------------------------------------------
+// Traffic and a sleep-allow revoke reaching the engine in the same cycle of
+// doze. Both take two cycles from the port. The remote cause outranks traffic,
+// so only it is recorded and counted; a revoke one cycle late finds the
+// engine already woken by traffic.
+
+task automatic test_pair_two_causes();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint occ_cycle;
+    logic [31:0] remotes;
+    logic [31:0] traffics;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("revoke at traffic offset %0d", offset);
+    olt_allow(3'b001);
+    pair_enter_doze_aware(expiry);
+    wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_WAKE_REMOTE, remotes);
+    counter_read(CNT_WAKE_TRAFFIC, traffics);
+    wait_cycles(100);
+    pair_path.delete();
+
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_event_at(occ_cycle + offset, OLT_ALLOW_OFF, REQ_AWAKE);
+    join
+    wait_cycles(10);
+    clear_occ();
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", occ_cycle + 3 + (offset < 0 ? offset : 0)), 1, what);
+    expect_counter(CNT_WAKE_REMOTE, longint'(remotes) + (offset <= 0 ? 1 : 0), {what, ": remote wakes"});
+    expect_counter(CNT_WAKE_TRAFFIC, longint'(traffics) + (offset > 0 ? 1 : 0), {what, ": traffic wakes"});
+    reg_read(ADDR_CAUSE, data);
+    check(data[2:0] == (offset <= 0 ? CAUSE_REMOTE : CAUSE_TRAFFIC), $sformatf("%s: CAUSE %0d", what, data[2:0]));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -887,6 +930,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_ctrl_at_entry": test_pair_ctrl_at_entry();
     "pair_fault_clear": test_pair_fault_clear();
     "pair_ratio_stage": test_pair_ratio_stage();
+    "pair_two_causes": test_pair_two_causes();
     default: known = 1'b0;
   endcase
 endtask
