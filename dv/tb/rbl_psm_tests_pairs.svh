@@ -12,12 +12,16 @@ longint pair_setup_cycle = -1;
 longint pair_frame_cycle = -1;
 psm_state_e pair_state_prev = ST_ACTIVE_HELD;
 pair_step_t pair_path[$];
+longint pair_irq_edges[$];
+logic pair_irq_prev = 1'b0;
 
 always @(posedge clk) begin
   if (psel && !penable) pair_setup_cycle = cyc - 1;
   if (frame_sync === 1'b1) pair_frame_cycle = cyc - 1;
   if (state !== pair_state_prev) pair_path.push_back('{cyc - 1, state});
   pair_state_prev = state;
+  if ((irq === 1'b1) != pair_irq_prev) pair_irq_edges.push_back(cyc - 1);
+  pair_irq_prev = irq === 1'b1;
 end
 
 // First state changes seen since the path was cleared, as "STATE@cycle"
@@ -912,6 +916,44 @@ task automatic test_pair_two_causes();
 endtask
 
 // ---------------------------------------------------------------------------
+// IRQ_ENABLE written in the cycle the entry interrupt is set. o_irq is formed
+// from the new enable and the new status bit together in the cycle after the
+// pulse, as with the enable written well before, and never glitches. With the
+// enable one cycle late it rises one cycle later.
+
+task automatic test_pair_irq_enable();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  olt_allow(3'b001);
+  for (int offset = -3; offset <= 1; offset++) begin
+    longint expiry;
+    longint want;
+    string what;
+    string seen;
+    if (offset == -2) continue;
+    what = $sformatf("IRQ_ENABLE at offset %0d", offset);
+    pair_enter_doze_aware(expiry);
+    reg_write(ADDR_IRQ_ENABLE, 32'h0);
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    wait_cycles(10);
+    pair_irq_edges.delete();
+    pair_write_at(expiry + 1 + offset, ADDR_IRQ_ENABLE, 32'(1) << IRQ_ENTRY);
+    wait_cycles(expiry + 40 - cyc);
+    pair_check_frame(expiry);
+    pair_check_path($sformatf("ST_DOZE@%0d", expiry + 1), 1, what);
+    seen = "";
+    foreach (pair_irq_edges[i]) seen = {seen, $sformatf(" %0d", pair_irq_edges[i] - expiry)};
+    $display("%s: o_irq edges at expiry +%s", what, seen);
+    check(pair_irq_edges.size() == 1, $sformatf("%s: o_irq changed %0d times", what, pair_irq_edges.size()));
+    want = 2 + (offset > 0 ? 1 : 0);
+    check(pair_irq_edges[0] - expiry == want, $sformatf("%s: o_irq rose at expiry + %0d, expected + %0d", what,
+                                                        pair_irq_edges[0] - expiry, want));
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -931,6 +973,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_fault_clear": test_pair_fault_clear();
     "pair_ratio_stage": test_pair_ratio_stage();
     "pair_two_causes": test_pair_two_causes();
+    "pair_irq_enable": test_pair_irq_enable();
     default: known = 1'b0;
   endcase
 endtask
