@@ -954,6 +954,120 @@ task automatic test_pair_irq_enable();
 endtask
 
 // ---------------------------------------------------------------------------
+// A forced-wake record that reaches the engine in the cycle the one-frame hold
+// timer expires. The flag acts one cycle after the port. At the meeting the
+// engine stays in active-held and the hold timer starts again, with nothing
+// recorded or counted. One cycle early the restart falls just before the same
+// strobe, so the timer still expires there. One cycle late, the engine leaves
+// for active-free and the forced wake brings it straight back.
+
+task automatic test_pair_forced_at_hold();
+  start_up(.t_hold(1), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint offer_cycle;
+    logic [31:0] forced;
+    logic [31:0] cause;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("forced wake at hold offset %0d", offset);
+    wait_cycles(2 * FRAME_CYCLES);
+    counter_read(CNT_WAKE_FORCED, forced);
+    reg_read(ADDR_CAUSE, cause);
+    wait_frame(20);
+    expiry = pair_frame_cycle + FRAME_CYCLES + 2;
+    restart_hold();
+    pair_path.delete();
+
+    offer_cycle = expiry - 1 + offset;
+    wait_cycles(offer_cycle - 1 - cyc);
+    @(negedge clk);
+    grant_send(local_time - 32'd16, 17'd1, 1'b1, TAG_W'(grant_tag_next++));
+    @(posedge clk iff (grant_valid === 1'b1 && grant_forced === 1'b1));
+    check(cyc - 1 == offer_cycle, $sformatf("%s: record offered in %0d, wanted %0d", what, cyc - 1, offer_cycle));
+    wait_cycles(expiry + FRAME_CYCLES + 10 - cyc);
+    pair_check_frame(expiry + FRAME_CYCLES);
+    if (offset > 0)
+      pair_check_path($sformatf("ST_ACTIVE_FREE@%0d ST_ACTIVE_HELD@%0d ST_ACTIVE_FREE@%0d", expiry + 1, expiry + 2,
+                                expiry + FRAME_CYCLES + 1), 3, what);
+    else if (offset == 0) pair_check_path($sformatf("ST_ACTIVE_FREE@%0d", expiry + FRAME_CYCLES + 1), 1, what);
+    else pair_check_path($sformatf("ST_ACTIVE_FREE@%0d", expiry + 1), 1, what);
+    expect_counter(CNT_WAKE_FORCED, longint'(forced), {what, ": forced wakes"});
+    reg_read(ADDR_CAUSE, data);
+    check(data == cause, $sformatf("%s: CAUSE %0d, was %0d", what, data, cause));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// RETRY written while a doze request is in flight and unanswered. A longer
+// interval applies from the resend, not to the interval running. A limit
+// lowered to the retries already made fails the request at the next expiry.
+
+task automatic test_pair_retry_write();
+  start_up(.t_hold(4), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(3));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b001);
+  for (int kind = 0; kind < 2; kind++) begin
+    int unsigned sent;
+    longint send_cycle[3];
+    logic [31:0] retries;
+    logic [31:0] failures;
+    logic [31:0] data;
+    string what;
+    what = kind == 0 ? "RETRY interval raised" : "RETRY limit lowered";
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    reg_write(ADDR_RETRY, (32'd3 << 16) | 32'd1);
+    wait_state(ST_ACTIVE_FREE, 8 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    counter_read(CNT_REQ_RETRY, retries);
+    counter_read(CNT_REQ_FAIL, failures);
+    sent = u_olt.sent_count[REQ_DOZE];
+    u_olt.ignore_next[REQ_DOZE] = 8;
+    wait_frame(20);
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    @(u_olt.request_sent);
+    send_cycle[0] = cyc;
+    wait_cycles(100);
+
+    if (kind == 0) begin
+      reg_write(ADDR_RETRY, (32'd3 << 16) | 32'd3);
+      for (int i = 1; i < 3; i++) begin
+        @(u_olt.request_sent);
+        send_cycle[i] = cyc;
+      end
+      $display("%s: resends %0d and %0d cycles apart", what, send_cycle[1] - send_cycle[0],
+               send_cycle[2] - send_cycle[1]);
+      check(send_cycle[1] - send_cycle[0] < FRAME_CYCLES + 20, {what, ": running interval kept one frame"});
+      check(send_cycle[2] - send_cycle[1] > 2 * FRAME_CYCLES && send_cycle[2] - send_cycle[1] < 3 * FRAME_CYCLES + 20,
+            {what, ": next interval three frames"});
+      olt_offer_next(OLT_ACK, '0, REQ_DOZE);
+      wait_state(ST_DOZE, 2 * FRAME_CYCLES, {what, ": doze"});
+      expect_counter(CNT_REQ_RETRY, longint'(retries) + 2, {what, ": retries"});
+      expect_counter(CNT_REQ_FAIL, longint'(failures), {what, ": failures"});
+    end else begin
+      @(u_olt.request_sent);
+      wait_cycles(100);
+      reg_write(ADDR_RETRY, (32'd1 << 16) | 32'd1);
+      wait_state(ST_ACTIVE_HELD, 2 * FRAME_CYCLES, {what, ": request failure"});
+      reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+      wait_cycles(2 * FRAME_CYCLES);
+      check(u_olt.sent_count[REQ_DOZE] == sent + 2, $sformatf("%s: %0d doze requests sent", what,
+                                                              u_olt.sent_count[REQ_DOZE] - sent));
+      expect_counter(CNT_REQ_RETRY, longint'(retries) + 1, {what, ": retries"});
+      expect_counter(CNT_REQ_FAIL, longint'(failures) + 1, {what, ": failures"});
+      reg_read(ADDR_CAUSE, data);
+      check(data[2:0] == CAUSE_REQ_FAIL, $sformatf("%s: CAUSE %0d", what, data[2:0]));
+    end
+    u_olt.ignore_next[REQ_DOZE] = 0;
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -974,6 +1088,8 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_ratio_stage": test_pair_ratio_stage();
     "pair_two_causes": test_pair_two_causes();
     "pair_irq_enable": test_pair_irq_enable();
+    "pair_forced_at_hold": test_pair_forced_at_hold();
+    "pair_retry_write": test_pair_retry_write();
     default: known = 1'b0;
   endcase
 endtask
