@@ -1068,6 +1068,41 @@ task automatic test_pair_retry_write();
 endtask
 
 // ---------------------------------------------------------------------------
+// T_AWARE written in the cycle the aware timer starts, which is the cycle the
+// engine decides to leave active-free. Entry is released by clearing the
+// occupancy that held it, two cycles before that decision. The timer takes
+// the old value of one frame at the meeting, and the new value of three
+// frames only when the write lands a cycle earlier.
+
+task automatic test_pair_timer_at_start();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint occ_cycle;
+    longint strobe;
+    string what;
+    what = $sformatf("T_AWARE at offset %0d", offset);
+    reg_write(ADDR_T_AWARE, 32'd1);
+    pair_ctrl_ready(1'b1);
+    wait_frame(20);
+    strobe = pair_frame_cycle + FRAME_CYCLES + 2;
+    pair_path.delete();
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 0);
+      pair_write_at(occ_cycle + 2 + offset, ADDR_T_AWARE, 32'd3);
+    join
+    wait_state(ST_DOZE, 4 * FRAME_CYCLES, {what, ": doze"});
+    wait_cycles(2);
+    pair_check_path($sformatf("ST_DOZE_AWARE@%0d ST_DOZE@%0d", occ_cycle + 3,
+                              strobe + 1 + (offset < 0 ? 2 * FRAME_CYCLES : 0)), 2, what);
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1090,6 +1125,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_irq_enable": test_pair_irq_enable();
     "pair_forced_at_hold": test_pair_forced_at_hold();
     "pair_retry_write": test_pair_retry_write();
+    "pair_timer_at_start": test_pair_timer_at_start();
     default: known = 1'b0;
   endcase
 endtask
