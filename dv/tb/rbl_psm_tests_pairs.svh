@@ -1103,6 +1103,94 @@ task automatic test_pair_timer_at_start();
 endtask
 
 // ---------------------------------------------------------------------------
+// A doze request failure and a traffic wake reaching the engine in the same
+// cycle of doze-aware. With a retry limit of 0 the failure is told to the
+// engine in the cycle after the strobe that ends the interval. The cause
+// wins and hands an awake request, and the failure is still counted. One
+// cycle late, the failure moves the engine and no awake request is handed.
+
+task automatic test_pair_fail_and_cause();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(0));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint strobe;
+    int unsigned sent;
+    int unsigned awake_sent;
+    logic [31:0] traffics;
+    logic [31:0] failures;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("traffic at failure offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    reg_write(ADDR_IRQ_STATUS, 32'hFF);
+    counter_read(CNT_WAKE_TRAFFIC, traffics);
+    counter_read(CNT_REQ_FAIL, failures);
+    sent = u_olt.sent_count[REQ_DOZE];
+    awake_sent = u_olt.sent_count[REQ_AWAKE];
+    u_olt.ignore_next[REQ_DOZE] = 1;
+    wait_frame(20);
+    strobe = pair_frame_cycle + FRAME_CYCLES + 2;
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    pair_path.delete();
+
+    pair_occ_at(strobe - 1 + offset, 200);
+    wait_cycles(strobe + 10 - cyc);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    clear_occ();
+    pair_check_frame(strobe);
+    pair_check_path($sformatf("ST_ACTIVE_HELD@%0d", strobe + 2 + (offset < 0 ? offset : 0)), 1, what);
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+
+    expect_counter(CNT_REQ_FAIL, longint'(failures) + 1, {what, ": failures"});
+    expect_counter(CNT_WAKE_TRAFFIC, longint'(traffics) + (offset <= 0 ? 1 : 0), {what, ": traffic wakes"});
+    reg_read(ADDR_CAUSE, data);
+    check(data[2:0] == (offset <= 0 ? CAUSE_TRAFFIC : CAUSE_REQ_FAIL), $sformatf("%s: CAUSE %0d", what, data[2:0]));
+    reg_read(ADDR_IRQ_STATUS, data);
+    check(data[IRQ_REQ_FAIL] == 1'b1, {what, ": request failure interrupt"});
+    check(u_olt.sent_count[REQ_AWAKE] == awake_sent + (offset <= 0 ? 1 : 0),
+          $sformatf("%s: %0d awake requests sent", what, u_olt.sent_count[REQ_AWAKE] - awake_sent));
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
+// Main reset while a doze request waits on the port, with the PLOAM engine
+// ready in the first reset cycle. o_req_valid must already be low in that
+// cycle, so nothing is transferred.
+
+task automatic test_pair_reset_on_port();
+  int unsigned sent;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  olt_allow(3'b001);
+  u_olt.ready_percent = 0;
+  sent = u_olt.sent_count[REQ_DOZE];
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait (req_valid === 1'b1 && req_type == REQ_DOZE);
+  wait_cycles(50);
+  check(req_valid === 1'b1, "doze request waits on the port");
+
+  @(negedge clk);
+  u_olt.ready_percent = 100;
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  check(req_valid === 1'b0, "o_req_valid low in the first reset cycle");
+  check(req_ready === 1'b1, "PLOAM engine ready in the first reset cycle");
+  repeat (4) @(posedge clk);
+  rst_n <= 1'b1;
+  wait_cycles(100);
+  check(u_olt.sent_count[REQ_DOZE] == sent, "no doze request transferred");
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1126,6 +1214,8 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_forced_at_hold": test_pair_forced_at_hold();
     "pair_retry_write": test_pair_retry_write();
     "pair_timer_at_start": test_pair_timer_at_start();
+    "pair_fail_and_cause": test_pair_fail_and_cause();
+    "pair_reset_on_port": test_pair_reset_on_port();
     default: known = 1'b0;
   endcase
 endtask
