@@ -1191,6 +1191,77 @@ task automatic test_pair_reset_on_port();
 endtask
 
 // ---------------------------------------------------------------------------
+// Requests held on the port by the PLOAM engine while the other side moves.
+// First a doze acknowledgment arrives while the resend waits on the port: the
+// request is acknowledged at once, the resend still goes out when ready
+// rises, and the acknowledgment of that resend is mismatched. Then a traffic
+// wake replaces a doze request that waits on the port before it was ever
+// taken: the doze request is still sent and forgotten, so its acknowledgment
+// is mismatched, nothing is superseded, and the awake request follows.
+
+task automatic test_pair_request_on_port();
+  int unsigned sent;
+  int unsigned awake_sent;
+  logic [31:0] retries;
+  logic [31:0] mismatches;
+  logic [31:0] supersedes;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(3));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+
+  // acknowledgment with the resend on the port
+  counter_read(CNT_REQ_RETRY, retries);
+  counter_read(CNT_ACK_MISMATCH, mismatches);
+  sent = u_olt.sent_count[REQ_DOZE];
+  u_olt.ignore_next[REQ_DOZE] = 1;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+  u_olt.ready_percent = 0;
+  wait (req_valid !== 1'b1);
+  wait (req_valid === 1'b1 && req_type == REQ_DOZE);
+  wait_cycles(50);
+  olt_offer_next(OLT_ACK, '0, REQ_DOZE);
+  wait_state(ST_DOZE, 100, "doze on the acknowledgment");
+  check(req_valid === 1'b1 && u_olt.sent_count[REQ_DOZE] == sent + 1, "resend still waits on the port");
+  u_olt.ready_percent = 100;
+  wait_cycles(2000);
+  while (!u_olt.quiet()) @(posedge clk);
+  check(u_olt.sent_count[REQ_DOZE] == sent + 2, $sformatf("%0d doze requests sent", u_olt.sent_count[REQ_DOZE] - sent));
+  expect_counter(CNT_REQ_RETRY, longint'(retries) + 1, "retries with the resend on the port");
+  expect_counter(CNT_ACK_MISMATCH, longint'(mismatches) + 1, "the resend's acknowledgment is mismatched");
+  check(state == ST_DOZE, "still in doze");
+
+  // traffic wake with a doze request never taken
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+  wait_pwr_settled(40_000);
+  while (!u_olt.quiet()) @(posedge clk);
+  counter_read(CNT_ACK_MISMATCH, mismatches);
+  counter_read(CNT_REQ_SUPERSEDE, supersedes);
+  sent = u_olt.sent_count[REQ_DOZE];
+  awake_sent = u_olt.sent_count[REQ_AWAKE];
+  u_olt.ready_percent = 0;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait (req_valid === 1'b1 && req_type == REQ_DOZE);
+  wait_cycles(50);
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 100, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  clear_occ();
+  wait_cycles(50);
+  check(req_valid === 1'b1 && req_type == REQ_DOZE, "replaced doze request still on the port");
+  u_olt.ready_percent = 100;
+  wait_cycles(2000);
+  while (!u_olt.quiet()) @(posedge clk);
+  check(u_olt.sent_count[REQ_DOZE] == sent + 1, "replaced doze request sent once");
+  check(u_olt.sent_count[REQ_AWAKE] == awake_sent + 1, "awake request sent after it");
+  check(u_olt.last_sent == REQ_AWAKE, "awake request sent last");
+  expect_counter(CNT_ACK_MISMATCH, longint'(mismatches) + 1, "the replaced request's acknowledgment is mismatched");
+  expect_counter(CNT_REQ_SUPERSEDE, longint'(supersedes), "nothing superseded");
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1216,6 +1287,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_timer_at_start": test_pair_timer_at_start();
     "pair_fail_and_cause": test_pair_fail_and_cause();
     "pair_reset_on_port": test_pair_reset_on_port();
+    "pair_request_on_port": test_pair_request_on_port();
     default: known = 1'b0;
   endcase
 endtask
