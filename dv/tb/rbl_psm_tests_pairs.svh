@@ -1262,6 +1262,61 @@ task automatic test_pair_request_on_port();
 endtask
 
 // ---------------------------------------------------------------------------
+// RATIO_LOAD while a stopped oscillator holds the timebase fault, which
+// freezes the estimator. The loaded ratio replaces the current one and clears
+// the lock flag, and it stays unchanged until the fault clears, after which
+// the updates resume on it.
+
+task automatic pair_wait_status(input int bit_index, input bit level, input longint limit, input string what);
+  logic [31:0] data;
+  longint deadline;
+  deadline = cyc + limit;
+  do begin
+    port_status(data);
+    if (cyc > deadline) tb_fail($sformatf("time-out waiting for %s", what));
+  end while (data[bit_index] != level);
+endtask
+
+task automatic test_pair_load_in_fault();
+  longint base;
+  longint loaded;
+  longint seen;
+  logic [31:0] data;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  port_wait_lock(4_000_000, "estimator lock");
+  pair_read_ratio(base);
+  loaded = (((base >> 32) + 2) << 32) | 64'h0800_0000;
+  pair_stage_ratio(loaded);
+  timebase_disturbed();
+  u_osc.stop();
+  pair_wait_status(12, 1'b1, 2 * longint'(RST_WDOG_THRESH), "the timebase fault");
+
+  reg_write(ADDR_RATIO_LOAD, 32'h1);
+  rbl_psm_model_ratio_unknown(model);
+  pair_read_ratio(seen);
+  if (seen != (loaded & pair_frac_mask()))
+    tb_fail($sformatf("ratio 0x%012h after a load in the fault, expected 0x%012h", seen, loaded));
+  port_status(data);
+  check(!data[9], "lock flag clear after the load");
+  repeat (3) wait_frame(200);
+  pair_read_ratio(seen);
+  if (seen != (loaded & pair_frac_mask()))
+    tb_fail($sformatf("ratio 0x%012h three frames into the fault, expected the loaded 0x%012h", seen, loaded));
+  port_status(data);
+  check(data[12] && !data[9], "fault still present and lock still clear");
+
+  u_osc.restart();
+  pair_wait_status(12, 1'b0, 40 * 18_985, "the fault to clear");
+  for (int frame = 0; frame < 12 && seen == (loaded & pair_frac_mask()); frame++) begin
+    wait_frame(200);
+    pair_read_ratio(seen);
+  end
+  $display("ratio 0x%012h after the fault, loaded 0x%012h", seen, loaded);
+  check(seen != (loaded & pair_frac_mask()), "estimator updates resume after the fault");
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1288,6 +1343,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_fail_and_cause": test_pair_fail_and_cause();
     "pair_reset_on_port": test_pair_reset_on_port();
     "pair_request_on_port": test_pair_request_on_port();
+    "pair_load_in_fault": test_pair_load_in_fault();
     default: known = 1'b0;
   endcase
 endtask
