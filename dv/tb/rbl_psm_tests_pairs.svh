@@ -1317,6 +1317,61 @@ task automatic test_pair_load_in_fault();
 endtask
 
 // ---------------------------------------------------------------------------
+// A power-down acknowledgment that reaches the sequencer in the cycle the
+// domain's timeout runs out. The fault would pulse TIMEOUT + 1 cycles after
+// the request change shows on o_pwr_req, so the timeout is decided one cycle
+// before, and the acknowledgment takes two flops from the port. At the
+// meeting the acknowledgment wins, and one cycle later the timeout is counted.
+
+task automatic test_pair_ack_at_timeout();
+  int domain;
+  domain = -1;
+  for (int d = NUM_DOMAINS - 1; d >= 0; d--) if (DOMAIN_KIND[d] == DK_TX) domain = d;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_TIMEOUT_BASE + 12'(4 * domain), 32'd3000);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint fall_cycle;
+    longint ack_cycle;
+    logic [31:0] timeouts;
+    logic [31:0] data;
+    string what;
+    what = $sformatf("acknowledgment at timeout offset %0d", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    reg_write(ADDR_PWR_FAULT, 32'hFF);
+    counter_read(CNT_PWR_TIMEOUT, timeouts);
+    u_pmu.set_stuck(domain, 1'b0, 1'b1);
+    pair_enter_doze_aware(expiry);
+    @(posedge clk iff pwr_req[domain] === 1'b0);
+    fall_cycle = cyc - 1;
+
+    // The model places a timeout only within a window of cycles
+    rbl_psm_model_irq_unknown(model, IRQ_PWR_FAULT);
+    rbl_psm_model_counter_unknown(model, CNT_PWR_TIMEOUT);
+    ack_cycle = fall_cycle + 3000 - 2 + offset;
+    wait_cycles(ack_cycle - cyc);
+    @(negedge clk);
+    u_pmu.set_stuck(domain, 1'b0, 1'b0);
+    @(posedge clk);
+    check(pwr_ack[domain] === 1'b0 && cyc - 1 == ack_cycle, $sformatf("%s: acknowledgment placed", what));
+    wait_cycles(20);
+    pair_access_at(cyc + 5, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
+    $display("%s: PWR_FAULT 0x%02h", what, data[7:0]);
+    check(data[domain] == (offset > 0), $sformatf("%s: PWR_FAULT bit %0d is %0b", what, domain, data[domain]));
+    pair_access_at(cyc + 5, 1'b0, ADDR_COUNTER_BASE + 12'(4 * CNT_PWR_TIMEOUT), 32'h0, data);
+    check(data == timeouts + (offset > 0 ? 1 : 0), $sformatf("%s: %0d timeouts counted", what, data - timeouts));
+    reg_write(ADDR_PWR_FAULT, 32'hFF);
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_pwr_settled(40_000);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1344,6 +1399,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_reset_on_port": test_pair_reset_on_port();
     "pair_request_on_port": test_pair_request_on_port();
     "pair_load_in_fault": test_pair_load_in_fault();
+    "pair_ack_at_timeout": test_pair_ack_at_timeout();
     default: known = 1'b0;
   endcase
 endtask
