@@ -1372,6 +1372,62 @@ task automatic test_pair_ack_at_timeout();
 endtask
 
 // ---------------------------------------------------------------------------
+// PS_EN set so that entry to cyclic sleep would be decided in the cycle the
+// timebase fault rises. The watchdog declares the oscillator stopped in the
+// cycle that starts WDOG.THRESH + 4 main edges after the last tick edge, and
+// the fault is up from the next cycle. At the meeting entry is blocked. One
+// cycle early the engine enters sleep-aware and the fault wakes it at once.
+// Doze does not look at the fault, so its entry goes ahead at the meeting.
+
+task automatic test_pair_fault_at_entry();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  olt_allow(3'b011);
+  timebase_disturbed();
+  for (int pass = 0; pass < 4; pass++) begin
+    int mode;
+    int offset;
+    longint stop_cycle;
+    longint cause_cycle;
+    logic [31:0] data;
+    string what;
+    string want;
+    mode = pass < 3 ? MODE_CYCLIC : MODE_DOZE;
+    offset = pass < 3 ? pass - 1 : 0;
+    what = $sformatf("%s entry at fault offset %0d", mode == MODE_CYCLIC ? "cyclic" : "doze", offset);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, mode));
+    wait_state(ST_ACTIVE_FREE, 4 * FRAME_CYCLES, "active-free");
+    wait_pwr_settled(40_000);
+    while (!u_olt.quiet()) @(posedge clk);
+    port_wait_lock(4_000_000, {what, ": estimator lock"});
+
+    @(posedge sleep_clk);
+    stop_cycle = cyc;
+    u_osc.stop();
+    cause_cycle = stop_cycle + 4 + longint'(RST_WDOG_THRESH);
+    pair_path.delete();
+    pair_write_at(cause_cycle + offset, ADDR_CTRL, ctrl_value(1'b1, mode));
+    wait_cycles(cause_cycle + 20 - cyc);
+    port_status(data);
+    check(data[12], {what, ": timebase fault"});
+
+    if (mode == MODE_DOZE) want = $sformatf("ST_DOZE_AWARE@%0d", cause_cycle + 2);
+    else if (offset < 0) want = $sformatf("ST_SLEEP_AWARE@%0d ST_ACTIVE_HELD@%0d", cause_cycle + 1, cause_cycle + 2);
+    else want = "";
+    pair_check_path(want, 2, what);
+    if (mode == MODE_CYCLIC && offset < 0) begin
+      reg_read(ADDR_CAUSE, data);
+      check(data[2:0] == CAUSE_TIMEBASE, $sformatf("%s: CAUSE %0d", what, data[2:0]));
+    end
+
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, mode));
+    u_osc.restart();
+    pair_wait_status(12, 1'b0, 40 * 18_985, {what, ": fault to clear"});
+  end
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1400,6 +1456,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_request_on_port": test_pair_request_on_port();
     "pair_load_in_fault": test_pair_load_in_fault();
     "pair_ack_at_timeout": test_pair_ack_at_timeout();
+    "pair_fault_at_entry": test_pair_fault_at_entry();
     default: known = 1'b0;
   endcase
 endtask
