@@ -1428,6 +1428,71 @@ task automatic test_pair_fault_at_entry();
 endtask
 
 // ---------------------------------------------------------------------------
+// Power faults that meet. First the acknowledgments of every domain drop at
+// the port in one cycle at full power: each drop is counted and sets its own
+// fault bit. Then TIMEOUT of a transmitter domain is raised while its
+// power-down is in flight: the running count keeps the old value, so the
+// timeout comes TIMEOUT + 1 cycles after the request change all the same.
+
+task automatic test_pair_domain_faults();
+  int domain;
+  longint expiry;
+  longint fall_cycle;
+  logic [31:0] drops;
+  logic [31:0] timeouts;
+  logic [31:0] data;
+  logic [NUM_DOMAINS-1:0] all;
+  domain = -1;
+  for (int d = NUM_DOMAINS - 1; d >= 0; d--) if (DOMAIN_KIND[d] == DK_TX) domain = d;
+  all = '1;
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+
+  // every acknowledgment dropped at once
+  wait_pwr_settled(40_000);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+  counter_read(CNT_PWR_DROP, drops);
+  rbl_psm_model_counter_unknown(model, CNT_PWR_DROP);
+  check(pwr_req === all && pwr_ack === all, "every domain up before the drop");
+  @(negedge clk);
+  for (int d = 0; d < NUM_DOMAINS; d++) u_pmu.drop_ack(d);
+  wait_cycles(50);
+  pair_access_at(cyc + 5, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
+  $display("drops of every domain: PWR_FAULT 0x%02h", data[7:0]);
+  check(data[NUM_DOMAINS-1:0] == all, $sformatf("PWR_FAULT 0x%02h after every domain dropped", data[7:0]));
+  pair_access_at(cyc + 5, 1'b0, ADDR_COUNTER_BASE + 12'(4 * CNT_PWR_DROP), 32'h0, data);
+  check(data == drops + NUM_DOMAINS, $sformatf("%0d drops counted for %0d domains", data - drops, NUM_DOMAINS));
+  wait_sync(400_000);
+  wait_pwr_settled(40_000);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+
+  // TIMEOUT raised while the domain is in flight
+  reg_write(ADDR_TIMEOUT_BASE + 12'(4 * domain), 32'd3000);
+  olt_allow(3'b001);
+  counter_read(CNT_PWR_TIMEOUT, timeouts);
+  u_pmu.set_stuck(domain, 1'b0, 1'b1);
+  pair_enter_doze_aware(expiry);
+  @(posedge clk iff pwr_req[domain] === 1'b0);
+  fall_cycle = cyc - 1;
+  rbl_psm_model_irq_unknown(model, IRQ_PWR_FAULT);
+  rbl_psm_model_counter_unknown(model, CNT_PWR_TIMEOUT);
+  pair_write_at(fall_cycle + 1000, ADDR_TIMEOUT_BASE + 12'(4 * domain), 32'd50_000);
+  wait_cycles(fall_cycle + 2900 - cyc);
+  pair_access_at(cyc + 1, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
+  check(!data[domain], "no fault before the old timeout");
+  wait_cycles(fall_cycle + 3000 + 20 - cyc);
+  pair_access_at(cyc + 1, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
+  check(data[domain], "fault at the old timeout");
+  pair_access_at(cyc + 5, 1'b0, ADDR_COUNTER_BASE + 12'(4 * CNT_PWR_TIMEOUT), 32'h0, data);
+  check(data == timeouts + 1, $sformatf("%0d timeouts counted", data - timeouts));
+  u_pmu.set_stuck(domain, 1'b0, 1'b0);
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  wait_pwr_settled(100_000);
+  reg_write(ADDR_PWR_FAULT, 32'hFF);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1457,6 +1522,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_load_in_fault": test_pair_load_in_fault();
     "pair_ack_at_timeout": test_pair_ack_at_timeout();
     "pair_fault_at_entry": test_pair_fault_at_entry();
+    "pair_domain_faults": test_pair_domain_faults();
     default: known = 1'b0;
   endcase
 endtask
