@@ -48,7 +48,7 @@ task automatic pair_access_at(input longint setup_cycle, input bit write, input 
   u_apb.queue.push_back('{write, addr, data, 4'hF});
   u_apb.issued++;
   ticket = u_apb.issued;
-  wait (u_apb.completed >= ticket);
+  while (u_apb.completed < ticket) @(u_apb.completed);
   rdata = u_apb.result_data[ticket];
   if (u_apb.result_protocol[ticket] != "") tb_fail({"APB: ", u_apb.result_protocol[ticket]});
   if (u_apb.result_error[ticket]) tb_fail($sformatf("APB: PSLVERR at 0x%03h", addr));
@@ -334,7 +334,7 @@ task automatic test_pair_ack_at_retry();
     wait_frame(20);
     expiry = pair_frame_cycle + FRAME_CYCLES + 2;
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
 
     pair_event_at(expiry - 1 + offset, OLT_ACK, REQ_DOZE);
     wait_state(ST_DOZE, 2 * FRAME_CYCLES, {what, ": doze"});
@@ -381,7 +381,7 @@ task automatic test_pair_ack_at_supersede();
     u_olt.ignore_next[REQ_DOZE] = 1;
     wait_frame(20);
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
     wait_cycles(100);
     pair_path.delete();
 
@@ -614,7 +614,7 @@ task automatic test_pair_loss_at_handover();
     u_olt.ignore_next[REQ_DOZE] = 1;
     wait_frame(20);
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
     wait_cycles(100);
     pair_path.delete();
 
@@ -668,7 +668,7 @@ task automatic test_pair_supersede_at_retry();
     wait_frame(20);
     expiry = pair_frame_cycle + FRAME_CYCLES + 2;
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
     pair_path.delete();
 
     // the awake request is handed over three cycles after the occupancy
@@ -1136,7 +1136,7 @@ task automatic test_pair_fail_and_cause();
     wait_frame(20);
     strobe = pair_frame_cycle + FRAME_CYCLES + 2;
     reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-    wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+    while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
     pair_path.delete();
 
     pair_occ_at(strobe - 1 + offset, 200);
@@ -1215,7 +1215,7 @@ task automatic test_pair_request_on_port();
   sent = u_olt.sent_count[REQ_DOZE];
   u_olt.ignore_next[REQ_DOZE] = 1;
   reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
-  wait (u_olt.sent_count[REQ_DOZE] == sent + 1);
+  while (u_olt.sent_count[REQ_DOZE] != sent + 1) @(u_olt.request_sent);
   u_olt.ready_percent = 0;
   wait (req_valid !== 1'b1);
   wait (req_valid === 1'b1 && req_type == REQ_DOZE);
