@@ -1493,6 +1493,47 @@ task automatic test_pair_domain_faults();
 endtask
 
 // ---------------------------------------------------------------------------
+// CAUSE read across a traffic wake from doze. CAUSE changes at the end of the
+// second cycle after the occupancy at the port, and a read returns the value
+// held in its first access cycle, so a read set up one cycle after the
+// occupancy still returns the old cause and one set up a cycle later the new.
+
+task automatic test_pair_cause_read();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  olt_allow(3'b001);
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint expiry;
+    longint occ_cycle;
+    logic [31:0] meeting;
+    logic [31:0] later;
+    string what;
+    what = $sformatf("CAUSE read at offset %0d", offset);
+    pair_enter_doze_aware(expiry);
+    reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+    wait_state(ST_ACTIVE_HELD, 100, "software wake");
+    reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+    wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+    wait_cycles(100);
+    occ_cycle = cyc + 10;
+    fork
+      pair_occ_at(occ_cycle, 200);
+      pair_access_at(occ_cycle + 1 + offset, 1'b0, ADDR_CAUSE, 32'h0, meeting);
+    join
+    rbl_psm_model_note_read(model, int'(ADDR_CAUSE));
+    wait_cycles(10);
+    clear_occ();
+    reg_read(ADDR_CAUSE, later);
+    $display("%s: %0d, then %0d", what, meeting[2:0], later[2:0]);
+    check(later[2:0] == CAUSE_TRAFFIC, $sformatf("%s: CAUSE %0d after the wake", what, later[2:0]));
+    check(meeting[2:0] == (offset <= 0 ? CAUSE_SOFTWARE : CAUSE_TRAFFIC),
+          $sformatf("%s: CAUSE read %0d", what, meeting[2:0]));
+  end
+  reg_write(ADDR_CTRL, ctrl_value(1'b0, 0));
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_pairs_test(input string name, output bit known);
@@ -1523,6 +1564,7 @@ task automatic run_pairs_test(input string name, output bit known);
     "pair_ack_at_timeout": test_pair_ack_at_timeout();
     "pair_fault_at_entry": test_pair_fault_at_entry();
     "pair_domain_faults": test_pair_domain_faults();
+    "pair_cause_read": test_pair_cause_read();
     default: known = 1'b0;
   endcase
 endtask
