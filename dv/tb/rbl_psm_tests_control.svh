@@ -1279,6 +1279,329 @@ task automatic test_review_aware_grant();
 endtask
 
 // ---------------------------------------------------------------------------
+// Negotiation: requests that meet on the PLOAM port
+
+// Every request the PLOAM engine takes, in order
+req_type_e neg_taken[$];
+
+always @(posedge clk)
+  if (rst_n && req_valid === 1'b1 && req_ready === 1'b1) neg_taken.push_back(req_type);
+
+localparam int NEG_COUNTERS[4] = '{CNT_REQ_RETRY, CNT_REQ_SUPERSEDE, CNT_REQ_FAIL, CNT_ACK_MISMATCH};
+localparam string NEG_COUNTER_NAMES[4] = '{"retries", "supersedes", "failures", "mismatched acknowledgments"};
+
+int neg_taken_mark = 0;
+logic [31:0] neg_count_mark[4];
+
+// Start of a round
+task automatic neg_mark();
+  neg_taken_mark = neg_taken.size();
+  foreach (NEG_COUNTERS[i]) counter_read(NEG_COUNTERS[i], neg_count_mark[i]);
+endtask
+
+// End of a round: the types taken since the mark, in order, the counts of the
+// negotiation events, and no failure interrupt unless a failure is expected
+task automatic neg_check(input string what, input req_type_e taken[$], input int retries, input int supersedes,
+                         input int failures, input int mismatches);
+  string seen;
+  string want;
+  int expected[4];
+  logic [31:0] data;
+  seen = "";
+  want = "";
+  for (int i = neg_taken_mark; i < neg_taken.size(); i++) seen = {seen, " ", neg_taken[i].name()};
+  foreach (taken[i]) want = {want, " ", taken[i].name()};
+  if (seen != want) tb_fail($sformatf("%s: the PLOAM engine took%s, expected%s", what, seen, want));
+  expected = '{retries, supersedes, failures, mismatches};
+  foreach (NEG_COUNTERS[i]) begin
+    counter_read(NEG_COUNTERS[i], data);
+    if (data - neg_count_mark[i] != 32'(expected[i]))
+      tb_fail($sformatf("%s: %0d %s counted, expected %0d", what, data - neg_count_mark[i], NEG_COUNTER_NAMES[i],
+                        expected[i]));
+  end
+  reg_read(ADDR_IRQ_STATUS, data);
+  if (failures == 0 && data[IRQ_REQ_FAIL]) tb_fail($sformatf("%s: request failure interrupt set", what));
+  $display("%0d %s: took%s, %0d retries, %0d supersedes, %0d failures, %0d mismatched", cyc, what, seen, retries,
+           supersedes, failures, mismatches);
+endtask
+
+task automatic neg_wait_offer(input req_type_e want, input longint limit, input string what);
+  wait_deadline = cyc + limit;
+  wait_what = $sformatf("%s: %s offered (%0d cycles)", what, want.name(), limit);
+  wait (req_valid === 1'b1 && req_type == want);
+  @(posedge clk);
+  wait_deadline = 0;
+endtask
+
+task automatic neg_wait_taken(input int count, input longint limit, input string what);
+  wait_deadline = cyc + limit;
+  wait_what = $sformatf("%s: %0d requests taken (%0d cycles)", what, count, limit);
+  wait (neg_taken.size() >= neg_taken_mark + count);
+  wait_deadline = 0;
+endtask
+
+task automatic neg_check_offered(input req_type_e want, input string what);
+  check(req_valid === 1'b1 && req_type == want, $sformatf("%s: %s no longer on the port", what, want.name()));
+  check(neg_taken.size() == neg_taken_mark, $sformatf("%s: a request was taken from the stalled port", what));
+endtask
+
+task automatic neg_stall();
+  u_olt.ready_percent = 0;
+  wait_cycles(2);
+endtask
+
+task automatic neg_expect_cause(input wake_cause_e want, input string what);
+  logic [31:0] data;
+  reg_read(ADDR_CAUSE, data);
+  check(data[2:0] == want, $sformatf("%s: CAUSE reads %0d, expected %0d", what, data[2:0], want));
+endtask
+
+function automatic void neg_expect_state(input psm_state_e want, input string what);
+  check(state == want, $sformatf("%s: engine in %s, expected %s", what, state.name(), want.name()));
+endfunction
+
+// The operational state is lost while a request sits on a stalled port, while
+// it waits for its acknowledgment and while its resend waits on the port. A
+// request on the port is still sent and then forgotten, so the OLT's answer
+// to it is mismatched, and nothing of it is retried or fails later.
+task automatic test_neg_os_lost();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(2));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+
+  // doze request offered, the engine wakes on the lost allowance
+  neg_mark();
+  olt_allow(3'b001);
+  wait_cycles(10);
+  neg_stall();
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_offer(REQ_DOZE, 100, "doze request");
+  wait_cycles(20);
+  olt_offer_next(OLT_OS_LOST);
+  wait_state(ST_ACTIVE_HELD, 20, "remote wake");
+  wait_cycles(100);
+  neg_check_offered(REQ_DOZE, "loss while the doze request is offered");
+  u_olt.ready_percent = 100;
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "loss while the doze request is offered");
+  neg_expect_cause(CAUSE_REMOTE, "loss while the doze request is offered");
+  neg_check("loss while the doze request is offered", '{REQ_DOZE, REQ_AWAKE}, 0, 0, 0, 1);
+
+  // doze request in flight, answered after the loss. The interval is two
+  // frames here so that the loss lands at least a frame before it runs out.
+  neg_mark();
+  reg_write(ADDR_RETRY, 32'h0002_0002);
+  u_olt.ack_delay_min = 20_000;
+  u_olt.ack_delay_max = 20_000;
+  olt_allow(3'b001);
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_taken(1, 1_000, "doze request");
+  wait_cycles(1_000);
+  olt_offer_next(OLT_OS_LOST);
+  wait_state(ST_ACTIVE_HELD, 20, "remote wake");
+  wait_cycles(5 * FRAME_CYCLES);
+  u_olt.ack_delay_min = 40;
+  u_olt.ack_delay_max = 400;
+  reg_write(ADDR_RETRY, 32'h0002_0001);
+  neg_expect_state(ST_ACTIVE_FREE, "loss while the doze request is in flight");
+  neg_expect_cause(CAUSE_REMOTE, "loss while the doze request is in flight");
+  neg_check("loss while the doze request is in flight", '{REQ_DOZE, REQ_AWAKE}, 0, 0, 0, 1);
+
+  // awake request offered, the engine already active
+  olt_allow(3'b001);
+  enter_mode(0);
+  neg_mark();
+  neg_stall();
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 100, "traffic wake");
+  neg_wait_offer(REQ_AWAKE, 100, "awake after the wake");
+  wait_cycles(20);
+  olt_offer_next(OLT_OS_LOST);
+  wait_cycles(4);
+  clear_occ();
+  wait_state(ST_ACTIVE_FREE, 2 * FRAME_CYCLES, "hold after the loss");
+  wait_cycles(200);
+  neg_check_offered(REQ_AWAKE, "loss while offered");
+  u_olt.ready_percent = 100;
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "loss while offered");
+  neg_expect_cause(CAUSE_TRAFFIC, "loss while offered");
+  neg_check("loss while offered", '{REQ_AWAKE}, 0, 0, 0, 1);
+
+  // doze resend waiting, the engine wakes on the lost allowance
+  neg_mark();
+  u_olt.ignore_next[REQ_DOZE] = 1;
+  olt_allow(3'b001);
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_taken(1, 1_000, "first doze request");
+  neg_stall();
+  neg_wait_offer(REQ_DOZE, 2 * FRAME_CYCLES, "doze resend");
+  wait_cycles(20);
+  neg_expect_state(ST_DOZE_AWARE, "resend waiting");
+  olt_offer_next(OLT_OS_LOST);
+  wait_state(ST_ACTIVE_HELD, 20, "remote wake");
+  wait_cycles(100);
+  check(req_valid === 1'b1 && req_type == REQ_DOZE, "loss while the doze resend waits: resend withdrawn");
+  check(neg_taken.size() == neg_taken_mark + 1, "loss while the doze resend waits: taken from the stalled port");
+  u_olt.ready_percent = 100;
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "loss while the doze resend waits");
+  neg_expect_cause(CAUSE_REMOTE, "loss while the doze resend waits");
+  neg_check("loss while the doze resend waits", '{REQ_DOZE, REQ_DOZE, REQ_AWAKE}, 1, 0, 0, 1);
+
+  // awake resend waiting with the engine held in active-free by traffic
+  neg_mark();
+  olt_allow(3'b001);
+  wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+  u_olt.ignore_next[REQ_AWAKE] = 1;
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 100, "traffic wake");
+  neg_wait_taken(2, 1_000, "first awake request");
+  neg_stall();
+  neg_wait_offer(REQ_AWAKE, 2 * FRAME_CYCLES, "awake resend");
+  wait_cycles(20);
+  neg_expect_state(ST_ACTIVE_FREE, "awake resend waiting");
+  olt_offer_next(OLT_OS_LOST);
+  wait_cycles(100);
+  check(req_valid === 1'b1 && req_type == REQ_AWAKE, "loss while the awake resend waits: resend withdrawn");
+  u_olt.ready_percent = 100;
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "loss while the awake resend waits");
+  neg_check("loss while the awake resend waits", '{REQ_DOZE, REQ_AWAKE, REQ_AWAKE}, 1, 0, 0, 1);
+  clear_occ();
+  finish_control_test();
+endtask
+
+// A wake arrives while the doze request is being resent: on a stalled port
+// with the resend offered, and after the resend is taken but before the OLT
+// answers it. The awake request supersedes the doze request either way. Last,
+// the OLT answers the first send while the resend is still on the port.
+task automatic test_neg_resend_request();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(1), .retry_limit(2));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+
+  // resend offered on a stalled port
+  neg_mark();
+  u_olt.ignore_next[REQ_DOZE] = 1;
+  olt_allow(3'b001);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_taken(1, 1_000, "first doze request");
+  neg_stall();
+  neg_wait_offer(REQ_DOZE, 2 * FRAME_CYCLES, "doze resend");
+  wait_cycles(20);
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 20, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 3));
+  wait_cycles(100);
+  check(req_valid === 1'b1 && req_type == REQ_DOZE, "wake during the offered resend: resend withdrawn");
+  check(neg_taken.size() == neg_taken_mark + 1, "wake during the offered resend: taken from the stalled port");
+  u_olt.ready_percent = 100;
+  wait_cycles(1_000);
+  clear_occ();
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "wake during the offered resend");
+  neg_expect_cause(CAUSE_TRAFFIC, "wake during the offered resend");
+  neg_check("wake during the offered resend", '{REQ_DOZE, REQ_DOZE, REQ_AWAKE}, 1, 1, 0, 1);
+
+  // resend taken, the OLT slow to answer
+  neg_mark();
+  u_olt.ack_delay_min = 30_000;
+  u_olt.ack_delay_max = 30_000;
+  u_olt.ignore_next[REQ_DOZE] = 1;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_taken(2, 2 * FRAME_CYCLES, "doze resend");
+  wait_cycles(100);
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 20, "traffic wake");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 3));
+  wait_cycles(1_000);
+  clear_occ();
+  wait_cycles(4 * FRAME_CYCLES);
+  u_olt.ack_delay_min = 40;
+  u_olt.ack_delay_max = 400;
+  neg_expect_state(ST_ACTIVE_FREE, "wake after the resend");
+  neg_check("wake after the resend", '{REQ_DOZE, REQ_DOZE, REQ_AWAKE}, 1, 1, 0, 1);
+
+  // the OLT answers the first send while the resend is offered
+  neg_mark();
+  u_olt.ignore_next[REQ_DOZE] = 1;
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_taken(1, 1_000, "first doze request");
+  neg_stall();
+  neg_wait_offer(REQ_DOZE, 2 * FRAME_CYCLES, "doze resend");
+  wait_cycles(20);
+  olt_offer_next(OLT_ACK, '0, REQ_DOZE);
+  wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze after the acknowledgment");
+  wait_cycles(100);
+  check(req_valid === 1'b1 && req_type == REQ_DOZE, "acknowledgment during the offered resend: resend withdrawn");
+  u_olt.ready_percent = 100;
+  wait_cycles(4 * FRAME_CYCLES);
+  neg_expect_state(ST_DOZE, "acknowledgment during the offered resend");
+  neg_check("acknowledgment during the offered resend", '{REQ_DOZE, REQ_DOZE}, 1, 0, 0, 1);
+  finish_control_test();
+endtask
+
+// Three hand-overs while the port is stalled: the first request stays on the
+// port and is sent and forgotten, the second is replaced before it is ever
+// offered, and only the third goes in flight. Both orders are run, doze then
+// awake then doze, and awake then doze then awake.
+task automatic test_neg_replace_stalled();
+  start_up(.t_hold(0), .t_aware(1), .t_lowpower(400), .retry_interval(2), .retry_limit(2));
+  reg_write(ADDR_IRQ_ENABLE, 32'hFF);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+
+  // doze, awake, doze
+  neg_mark();
+  olt_allow(3'b001);
+  wait_cycles(10);
+  neg_stall();
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  wait_state(ST_DOZE_AWARE, 1_000, "doze-aware");
+  neg_wait_offer(REQ_DOZE, 100, "first doze request");
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 20, "traffic wake");
+  wait_state(ST_ACTIVE_FREE, 2 * FRAME_CYCLES, "hold");
+  clear_occ();
+  wait_state(ST_DOZE_AWARE, 100, "doze-aware again");
+  wait_cycles(50);
+  neg_check_offered(REQ_DOZE, "doze, awake, doze");
+  u_olt.ready_percent = 100;
+  wait_state(ST_DOZE, 2 * FRAME_CYCLES, "doze");
+  wait_cycles(5 * FRAME_CYCLES);
+  neg_expect_state(ST_DOZE, "doze, awake, doze");
+  neg_check("doze, awake, doze", '{REQ_DOZE, REQ_DOZE}, 0, 0, 0, 1);
+
+  // awake, doze, awake
+  neg_mark();
+  neg_stall();
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 20, "traffic wake");
+  neg_wait_offer(REQ_AWAKE, 100, "first awake request");
+  wait_state(ST_ACTIVE_FREE, 2 * FRAME_CYCLES, "hold");
+  clear_occ();
+  wait_state(ST_DOZE_AWARE, 100, "doze-aware");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 3));
+  set_occ(0, 200);
+  wait_state(ST_ACTIVE_HELD, 20, "second traffic wake");
+  wait_cycles(10);
+  clear_occ();
+  wait_state(ST_ACTIVE_FREE, 2 * FRAME_CYCLES, "hold");
+  wait_cycles(50);
+  neg_check_offered(REQ_AWAKE, "awake, doze, awake");
+  u_olt.ready_percent = 100;
+  wait_cycles(5 * FRAME_CYCLES);
+  neg_expect_state(ST_ACTIVE_FREE, "awake, doze, awake");
+  neg_expect_cause(CAUSE_TRAFFIC, "awake, doze, awake");
+  neg_check("awake, doze, awake", '{REQ_AWAKE, REQ_AWAKE}, 0, 0, 0, 1);
+  finish_control_test();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_control_test(input string name, output bit known);
@@ -1303,6 +1626,9 @@ task automatic run_control_test(input string name, output bit known);
     "ctl_soak": test_soak();
     "ctl_review_late_ack": test_review_late_ack();
     "ctl_review_aware_grant": test_review_aware_grant();
+    "ctl_neg_os_lost": test_neg_os_lost();
+    "ctl_neg_resend_request": test_neg_resend_request();
+    "ctl_neg_replace_stalled": test_neg_replace_stalled();
     default: known = 1'b0;
   endcase
 endtask
