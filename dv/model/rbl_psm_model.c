@@ -558,6 +558,7 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
   int st, next, hand = NO_TYPE, mask_new, c;
   int fail_now = 0, fail_type = NO_TYPE;
   int ps_en, mode, retry_limit;
+  int interval_start = 0;
 
   s->cycle++;
 
@@ -664,11 +665,13 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
           s->sends++;
           s->resend_due = 0;
           s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
+          interval_start = 1;
         } else if (s->pending && !s->inflight && type == s->pending_type) {
           s->inflight = 1;
           s->inflight_type = type;
           s->sends = 1;
           s->retry_rem = (int)(rw_value(s, A_RETRY) & 0xFFFF);
+          interval_start = 1;
           s->pending = 0;
           s->pending_type = NO_TYPE;
         }
@@ -687,9 +690,9 @@ static void apply_step(rbl_psm_model *m, mstate *s, const int *in, unsigned choi
       }
     }
 
-    /* retry interval */
+    /* retry interval, which ignores a strobe in the cycle of the send that starts it */
     retry_limit = (int)((rw_value(s, A_RETRY) >> 16) & 0xF);
-    if (s->inflight && !s->resend_due) {
+    if (s->inflight && !s->resend_due && !interval_start) {
       if (timer_expired(s->retry_rem, strobe)) {
         if (s->sends < 1 + retry_limit) {
           s->resend_due = 1;
@@ -1328,8 +1331,12 @@ int rbl_psm_model_step(void *handle, const int *in) {
     model_fail(m, "engine state %s in reset (%lld, %lld)", state_name(in[RBL_IN_STATE]), 0, 0);
   }
 
-  /* the request port in the cycle that ends here */
-  if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N]) check_req_port(m, in);
+  /*
+   * The request port in the cycle that ends here. A main reset takes a request
+   * off the port at once, so a cycle in reset is not checked.
+   */
+  if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N] && in[RBL_IN_RST_N])
+    check_req_port(m, in);
 
   /* power request walk of the previous edge */
   if (m->opt[RBL_OPT_CHECK_PWR] && m->cur.started && in_prev && in_prev2)
