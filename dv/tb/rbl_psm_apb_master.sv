@@ -115,7 +115,10 @@ module rbl_psm_apb_master
     queue.push_back(item);
     issued++;
     ticket = issued;
-    wait (completed >= ticket);
+    // Wait on the count alone, not on a condition with the local ticket. The
+    // open simulator builds one trigger for each such condition and each
+    // call site, and evaluates all of them at every time step.
+    while (completed < ticket) @(completed);
     rdata = result_data[ticket];
     error = result_error[ticket];
     protocol = result_protocol[ticket];

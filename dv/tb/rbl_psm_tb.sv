@@ -684,7 +684,9 @@ module rbl_psm_tb
   task automatic wait_state(input psm_state_e want, input longint limit, input string what = "");
     wait_deadline = cyc + limit;
     wait_what = $sformatf("%s: state %s (%0d cycles)", what, want.name(), limit);
-    wait (state == want);
+    // One trigger on the state serves every caller, where a wait on the
+    // comparison would add one for each call site
+    while ((state == want) !== 1'b1) @(state);
     @(posedge clk);
     wait_deadline = 0;
   endtask
