@@ -268,27 +268,63 @@ module rbl_psm_cover
   // on the main clock, which runs through both resets.
   logic main_rst_r = 1'b0;
   logic sleep_rst_r = 1'b0;
-  logic released_r = 1'b0;
   logic traffic;
 
   always @(posedge i_clk) begin
     main_rst_r <= i_rst_n;
     sleep_rst_r <= i_sleep_rst_n;
-    if (i_rst_n || i_sleep_rst_n) released_r <= 1'b1;
   end
 
   assign traffic = i_psel || i_olt_valid || o_req_valid || i_grant_valid || o_miss_valid;
 
   main_reset_under_traffic_c :
   cover property (@(posedge i_clk) main_rst_r && !i_rst_n && traffic);
+
+  // Sleep reset asserted while the main side runs, with traffic in any cycle
+  // of it. A sleep reset held from power-up does not count.
+  logic sleep_reset_in_run_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_sleep_rst_n) sleep_reset_in_run_r <= 1'b0;
+    else if (sleep_rst_r) sleep_reset_in_run_r <= 1'b1;
+  end
+
   sleep_reset_under_traffic_c :
-  cover property (@(posedge i_clk) sleep_rst_r && !i_sleep_rst_n && i_rst_n && traffic);
+  cover property (@(posedge i_clk)
+      (sleep_reset_in_run_r || sleep_rst_r) && i_rst_n && !i_sleep_rst_n && traffic);
+
+  // Release order, from the main cycles in which each reset is first seen
+  // released. Releases up to POWERUP_TOGETHER_CYCLES apart count as together.
+  // The together stimulus releases the sleep reset 1 ps after the main edge
+  // that releases the main reset, and the open simulator can show that main
+  // release one cycle early.
+  localparam int POWERUP_TOGETHER_CYCLES = 2;
+
+  logic main_up_r = 1'b0;
+  logic sleep_up_r = 1'b0;
+  logic [2:0] release_gap_r = '0;
+  logic main_up;
+  logic sleep_up;
+  logic powerup_done;
+  logic powerup_apart;
+
+  assign main_up = main_up_r || i_rst_n;
+  assign sleep_up = sleep_up_r || i_sleep_rst_n;
+  assign powerup_done = main_up && sleep_up && !(main_up_r && sleep_up_r);
+  assign powerup_apart = (main_up_r || sleep_up_r) && release_gap_r >= POWERUP_TOGETHER_CYCLES;
+
+  always @(posedge i_clk) begin
+    main_up_r <= main_up;
+    sleep_up_r <= sleep_up;
+    if ((main_up_r || sleep_up_r) && release_gap_r != '1) release_gap_r <= release_gap_r + 1'b1;
+  end
+
   powerup_main_first_c :
-  cover property (@(posedge i_clk) !released_r && i_rst_n && !i_sleep_rst_n);
+  cover property (@(posedge i_clk) powerup_done && powerup_apart && main_up_r);
   powerup_sleep_first_c :
-  cover property (@(posedge i_clk) !released_r && !i_rst_n && i_sleep_rst_n);
+  cover property (@(posedge i_clk) powerup_done && powerup_apart && sleep_up_r);
   powerup_together_c :
-  cover property (@(posedge i_clk) !released_r && i_rst_n && i_sleep_rst_n);
+  cover property (@(posedge i_clk) powerup_done && !powerup_apart);
 
 endmodule
 
