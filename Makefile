@@ -49,7 +49,7 @@ test:
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --simulator $(SIM) --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
-	  --only '$(ONLY)' || status=1; \
+	  --times $(RUN_TIMES) --only '$(ONLY)' || status=1; \
 	echo "random initial state"; \
 	mkdir -p $(COVERAGE_OUT)/random-init; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
@@ -62,6 +62,7 @@ test:
 # Line, branch and cover-point coverage of the RTL over the regression list,
 # all three builds and the unit benches, in the open simulator
 COVERAGE_OUT = $(OUT)/coverage
+RUN_TIMES = dv/coverage/run_times.txt
 COVERAGE_COMPILE = $(VERILATOR_COMPILE) --coverage-line --coverage-user
 
 coverage:
@@ -72,11 +73,13 @@ coverage:
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/data/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --simulator verilator --skip dv/coverage/skip.list \
+	  --times $(RUN_TIMES) --write-times $(COVERAGE_OUT)/run_times.txt \
 	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)' --reuse || status=1; \
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat || exit 1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_OUT)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --holes > $(COVERAGE_OUT)/holes.txt || status=1; \
 	grep -v '^    ' $(COVERAGE_OUT)/holes.txt; \
+	python3 dv/scripts/coverage_report.py --runs $(COVERAGE_OUT)/data > $(COVERAGE_OUT)/cover_runs.txt || status=1; \
 	exit $$status
 
 synth:

@@ -2,6 +2,8 @@
 """Line, branch and cover-point figures of the RTL from merged coverage data."""
 import argparse
 import collections
+import glob
+import os
 import sys
 
 RTL_PREFIX = "rtl/"
@@ -23,6 +25,30 @@ def read_points(path):
             points[place] += int(count)
             spans[place] = fields.get("S", fields["l"])
     return points, spans
+
+
+def cover_hits_by_run(folder):
+    """Runs that hit each cover point, from the data each run wrote."""
+    runs = collections.defaultdict(set)
+    for path in sorted(glob.glob(os.path.join(folder, "*.dat"))):
+        name = os.path.basename(path)[:-len(".dat")]
+        points, _ = read_points(path)
+        for (_, _, _, kind, comment), count in points.items():
+            if kind == "user":
+                runs.setdefault(comment, set())
+                if count:
+                    runs[comment].add(name)
+    return runs
+
+
+def short_names(names):
+    """Tests by name, with the builds and seeds that reached each."""
+    tests = collections.defaultdict(list)
+    for name in sorted(names):
+        build, _, rest = name.partition(".")
+        test, _, seed = rest.rpartition(".")
+        tests[test or name].append(f"{build}.{seed}" if test else "")
+    return ", ".join(f"{test} ({' '.join(where)})".replace(" ()", "") for test, where in sorted(tests.items()))
 
 
 def expand(span):
@@ -59,10 +85,18 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("data")
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("data", nargs="?", default="")
+    parser.add_argument("--exclusions", default="")
     parser.add_argument("--holes", action="store_true", help="list the uncovered lines and branches")
+    parser.add_argument("--runs", default="", help="folder of per-run data: list the runs that hit each cover point")
     args = parser.parse_args()
+
+    if args.runs:
+        for name, hits in sorted(cover_hits_by_run(args.runs).items()):
+            print(f"{name}: {short_names(hits) if hits else 'not hit'}")
+        return 0
+    if not args.data or not args.exclusions:
+        parser.error("merged data and --exclusions are needed for the figures")
 
     points, spans = read_points(args.data)
     excluded, cover_reasons = read_exclusions(args.exclusions)
@@ -148,6 +182,8 @@ def main():
             else:
                 note = "  NOT HIT and not listed"
                 failed = True
+        elif name in cover_reasons:
+            note = "  hit, but listed as not hit"
         print(f"{name:44} {covers[name]:10}{note}")
     hit = sum(1 for count in covers.values() if count)
     print(f"COVER points {hit}/{len(covers)} hit")

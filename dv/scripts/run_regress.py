@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Run the regression list: build each bench and build once, run every line, summarize."""
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 BENCHES = [
@@ -59,6 +60,57 @@ def read_reasons(path):
     return reasons
 
 
+def read_times(path):
+    """Expected seconds per <build>.<test>[.<seed>], for the order of the runs."""
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].split()
+                if len(line) >= 2:
+                    times[line[0]] = float(line[1])
+    return times
+
+
+def run_queue(jobs, tasks):
+    """Run tasks on jobs threads, most expensive first. A task is (cost, name,
+    work) and work() returns further tasks that are ready to start."""
+    heap = []
+    order = 0
+    lock = threading.Condition()
+    running = 0
+
+    def push(items):
+        nonlocal order
+        for cost, name, work in items:
+            heapq.heappush(heap, (-cost, order, name, work))
+            order += 1
+
+    def worker():
+        nonlocal running
+        while True:
+            with lock:
+                while not heap and running:
+                    lock.wait()
+                if not heap:
+                    lock.notify_all()
+                    return
+                _, _, _, work = heapq.heappop(heap)
+                running += 1
+            more = work()
+            with lock:
+                push(more)
+                running -= 1
+                lock.notify_all()
+
+    push(tasks)
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
 def source_stamp(command):
     """Digest of a compile command and of every source it can read."""
     digest = hashlib.sha256(command.encode())
@@ -90,6 +142,9 @@ def main():
                         help="keep a build whose command and sources are unchanged")
     parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
     parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test>[.<seed>] <reason>")
+    parser.add_argument("--times", default="",
+                        help="expected seconds per run, <build>.<test>[.<seed>] <seconds>; longest start first")
+    parser.add_argument("--write-times", default="", help="write the seconds each run took to this file")
     args = parser.parse_args()
 
     compile_cmd = os.environ["SIM_COMPILE"]
@@ -137,11 +192,6 @@ def main():
         return target, result.returncode
 
     failed_builds = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, code in pool.map(build_one, targets):
-            if code != 0:
-                failed_builds.add(target)
-                print(f"BUILD FAIL {target[0]} {target[1]} (see {args.out}/{target[0]}_{target[1]}/build.log)")
 
     def run_one(entry):
         build, test, seed = entry
@@ -173,28 +223,75 @@ def main():
         return name, True, "", elapsed, metrics
 
     known = read_reasons(args.known)
-
+    times = read_times(args.times)
     results = []
     known_failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, reason, elapsed, metrics in pool.map(run_one, runs):
-            # A known issue names <build>.<test> or one seed of it, and may be limited to
-            # one simulator by a "<simulator>:" prefix
-            keys = [name, name.rsplit(".", 1)[0]]
-            keys = [f"{args.simulator}:{k}" for k in keys] + keys
-            key = next((k for k in keys if k in known), keys[-1])
-            status = "PASS" if ok else "FAIL"
-            if key in known:
-                status = "KNOWN-FAIL" if not ok else "PASS (listed as a known issue)"
-                if not ok:
-                    known_failures += 1
-            print(f"{status} {name} {elapsed:.1f}s {reason}".rstrip(), flush=True)
-            for metric in metrics:
-                print(f"  {metric}")
-            if key in known and not ok:
-                print(f"  known issue: {known[key]}")
-                continue
-            results.append(ok)
+    took = {}
+    print_lock = threading.Lock()
+
+    def expected(entry):
+        build, test, seed = entry
+        name = f"{build}.{test}.{seed}"
+        return times.get(name, times.get(f"{build}.{test}", default_seconds))
+
+    # A run missing from the table is taken as short
+    default_seconds = min(times.values()) if times else 0.0
+
+    def report(name, ok, reason, elapsed, metrics):
+        nonlocal known_failures
+        # A known issue names <build>.<test> or one seed of it, and may be limited to
+        # one simulator by a "<simulator>:" prefix
+        keys = [name, name.rsplit(".", 1)[0]]
+        keys = [f"{args.simulator}:{k}" for k in keys] + keys
+        key = next((k for k in keys if k in known), keys[-1])
+        status = "PASS" if ok else "FAIL"
+        if key in known:
+            status = "KNOWN-FAIL" if not ok else "PASS (listed as a known issue)"
+            if not ok:
+                known_failures += 1
+        print(f"{status} {name} {elapsed:.1f}s {reason}".rstrip(), flush=True)
+        for metric in metrics:
+            print(f"  {metric}")
+        took[name] = elapsed
+        if key in known and not ok:
+            print(f"  known issue: {known[key]}")
+            return
+        results.append(ok)
+
+    def run_task(entry):
+        def work():
+            outcome = run_one(entry)
+            with print_lock:
+                report(*outcome)
+            return []
+        return expected(entry), "run", work
+
+    def build_task(target):
+        own = [entry for entry in runs if (bench_of(entry[1]), entry[0]) == target]
+
+        def work():
+            _, code = build_one(target)
+            if code != 0:
+                failed_builds.add(target)
+                with print_lock:
+                    print(f"BUILD FAIL {target[0]} {target[1]} (see {args.out}/{target[0]}_{target[1]}/build.log)",
+                          flush=True)
+            return [run_task(entry) for entry in own]
+
+        # Builds go before any run, the one with the longest runs first
+        return 1.0e9 + max(expected(entry) for entry in own), "build", work
+
+    # Each run starts as soon as its own build is done, so the longest runs of
+    # a build need not wait for the other builds
+    run_queue(args.jobs, [build_task(target) for target in targets])
+
+    if args.write_times:
+        with open(args.write_times, "w") as handle:
+            handle.write(f"# Seconds per run, written by dv/scripts/run_regress.py --write-times from a run of\n"
+                         f"# {os.path.basename(args.list)} on {args.jobs} jobs; runs under 20 s are left out\n")
+            for name, seconds in sorted(took.items(), key=lambda item: -item[1]):
+                if seconds >= 20.0:
+                    handle.write(f"{name} {seconds:.0f}\n")
 
     passed = sum(results)
     failed = len(results) - passed
