@@ -21,7 +21,8 @@
 #define FLAG_SLACK 8      /* demand, burst and queued may lag their rule by this much */
 #define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
 #define GUARD_SLACK 2     /* acknowledgment by start minus guard, give or take the synchronizer */
-#define WRITE_DELAY 2     /* a register write reaches the scheduler this much later */
+#define RECORD_WRITE_DELAY 1 /* GUARD and WARMUP: records accepted this long after the write's access cycle take it */
+#define GAP_WRITE_DELAY 3    /* GAP reaches the demand decision this much later */
 #define FORGET (1LL << 30) /* record ends older than this are forgotten */
 #define HIST 128
 #define PENDING_MAX 64
@@ -136,6 +137,7 @@ typedef struct {
   uint32_t guard;
   uint32_t warmup;
   uint32_t gap;
+  uint32_t warmup_floor;
   write_t writes[4];
   int nwrites;
 
@@ -593,8 +595,8 @@ static int record_step(model_t *m, int index) {
   /* outcome window closed */
   if (r->accepted_final && !r->decided && n >= r->start_step - 1 + START_WINDOW) {
     r->expect |= start_outcomes(m, r);
-    r->reachable = r->order == NO && !r->past && (uint32_t)r->lead >= r->warmup && r->allowed_at_accept &&
-                   !r->sync_broken;
+    r->reachable = r->order == NO && !r->past && (uint32_t)r->lead >= r->warmup && r->warmup >= m->warmup_floor &&
+                   r->allowed_at_accept && !r->sync_broken;
     if (settle(m, r)) return 1;
   }
 
@@ -812,6 +814,17 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
     m->reset_exit = m->now;
   }
 
+  /* a write is applied before the acceptance of the same step */
+  for (i = 0, j = 0; i < m->nwrites; i++) {
+    int addr = m->writes[i].addr & 0xFFC;
+    int delay = addr == ADDR_GAP ? GAP_WRITE_DELAY : RECORD_WRITE_DELAY;
+    if (m->now >= m->writes[i].step + delay)
+      apply_write(m, m->writes[i].addr, m->writes[i].data, m->writes[i].strb);
+    else
+      m->writes[j++] = m->writes[i];
+  }
+  m->nwrites = j;
+
   if (in[RBL_GM_IN_ACCEPT]) on_accept(m, in);
   if (in[RBL_GM_IN_MISS_VALID] && on_miss(m, (unsigned)in[RBL_GM_IN_MISS_TAG] & 0xFFFFu, in[RBL_GM_IN_MISS_REASON]))
     return 1;
@@ -840,14 +853,6 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   if (check_doze(m)) return 1;
   if (check_status(m)) return 1;
 
-  /* register writes reach the scheduler WRITE_DELAY cycles later */
-  for (i = 0, j = 0; i < m->nwrites; i++) {
-    if (m->now >= m->writes[i].step + WRITE_DELAY)
-      apply_write(m, m->writes[i].addr, m->writes[i].data, m->writes[i].strb);
-    else
-      m->writes[j++] = m->writes[i];
-  }
-  m->nwrites = j;
   if (in[RBL_GM_IN_APB_WRITE] && m->nwrites < 4) {
     m->writes[m->nwrites].step = m->now;
     m->writes[m->nwrites].addr = in[RBL_GM_IN_APB_ADDR];
@@ -893,6 +898,10 @@ int rbl_psm_grant_model_stat(void *handle, int which) {
 int rbl_psm_grant_model_config(void *handle, int which) {
   model_t *m = (model_t *)handle;
   return which == 0 ? (int)m->guard : which == 1 ? (int)m->warmup : (int)m->gap;
+}
+
+void rbl_psm_grant_model_warmup_floor(void *handle, int cycles) {
+  ((model_t *)handle)->warmup_floor = cycles > 0 ? (uint32_t)cycles : 0u;
 }
 
 const char *rbl_psm_grant_model_first_unserved(void *handle) { return ((model_t *)handle)->first_unserved; }

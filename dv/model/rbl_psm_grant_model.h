@@ -93,6 +93,12 @@ int rbl_psm_grant_model_lead(void *handle, int tag);
 int rbl_psm_grant_model_stat(void *handle, int which);
 int rbl_psm_grant_model_config(void *handle, int which); /* 0 guard, 1 warm-up, 2 gap */
 
+/*
+ * The least warm-up that covers the transmitter. A record taken with a smaller
+ * WARMUP is not held to being served; its outcome is still checked.
+ */
+void rbl_psm_grant_model_warmup_floor(void *handle, int cycles);
+
 /* First reachable record not served, as text, or "" */
 const char *rbl_psm_grant_model_first_unserved(void *handle);
 

@@ -14,6 +14,7 @@ import "DPI-C" function longint rbl_psm_grant_model_accept_step(input chandle ha
 import "DPI-C" function int rbl_psm_grant_model_lead(input chandle handle, input int tag);
 import "DPI-C" function int rbl_psm_grant_model_stat(input chandle handle, input int which);
 import "DPI-C" function int rbl_psm_grant_model_config(input chandle handle, input int which);
+import "DPI-C" function void rbl_psm_grant_model_warmup_floor(input chandle handle, input int cycles);
 import "DPI-C" function string rbl_psm_grant_model_first_unserved(input chandle handle);
 import "DPI-C" function int rbl_psm_grant_model_finish(input chandle handle);
 import "DPI-C" function void rbl_psm_grant_model_dump(input chandle handle);
@@ -1319,6 +1320,324 @@ task automatic test_grant_time_wrap();
 endtask
 
 // ---------------------------------------------------------------------------
+// Misses decided at the start: late and state, report by report
+
+longint grant_miss_time[int];
+int grant_miss_reason_seen[int];
+logic [TIME_W-1:0] grant_accepted_start[int];
+logic [TIME_W-1:0] grant_accepted_time[int];
+longint grant_sync_rise_cycle = -1;
+longint grant_config_write_cycle = -1;
+logic [ADDR_W-1:0] grant_config_write_addr = '0;
+logic grant_sync_prev = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && miss_valid === 1'b1) begin
+    grant_miss_time[int'(miss_tag)] = longint'(local_time);
+    grant_miss_reason_seen[int'(miss_tag)] = int'(miss_reason);
+  end
+  if (rst_n === 1'b1 && grant_valid === 1'b1 && grant_ready === 1'b1) begin
+    grant_accepted_start[int'(grant_tag)] = grant_start;
+    grant_accepted_time[int'(grant_tag)] = local_time;
+  end
+  if (rx_sync === 1'b1 && !grant_sync_prev) grant_sync_rise_cycle = cyc - 1;
+  grant_sync_prev = rx_sync === 1'b1;
+  if (psel && penable && pwrite && pready === 1'b1 && (paddr == ADDR_GUARD || paddr == ADDR_WARMUP || paddr == ADDR_GAP))
+  begin
+    grant_config_write_cycle = cyc - 1;
+    grant_config_write_addr = paddr;
+  end
+end
+
+function automatic logic [TIME_W-1:0] grant_start_of(input logic [TAG_W-1:0] tag);
+  return grant_accepted_start[int'(tag)];
+endfunction
+
+task automatic grant_misses_now(output int counter, output int reports);
+  logic [31:0] data;
+  counter_read(CNT_GRANT_MISS, data);
+  counter = int'(data);
+  reports = rbl_psm_grant_model_stat(gm, GM_ST_MISSED);
+endtask
+
+task automatic grant_clear_miss_irq();
+  reg_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_GRANT_MISS);
+endtask
+
+// One miss report: reason at the port, the cycle it lands in, the interrupt
+// and the MISSES counter. A start miss lands in its start cycle exactly.
+task automatic grant_expect_start_miss(input logic [TAG_W-1:0] tag, input logic [TIME_W-1:0] start, input int reason,
+                                       input string what);
+  grant_expect_outcome(tag, reason, what);
+  check(grant_miss_reason_seen.exists(int'(tag)), $sformatf("%s: no miss report for record 0x%04h", what, tag));
+  check(grant_miss_reason_seen[int'(tag)] == reason,
+        $sformatf("%s: o_miss_reason %0d, the specification gives %0d", what, grant_miss_reason_seen[int'(tag)],
+                  reason));
+  check(TIME_W'(grant_miss_time[int'(tag)]) == start,
+        $sformatf("%s: miss report at local time 0x%08h, start 0x%08h", what, TIME_W'(grant_miss_time[int'(tag)]),
+                  start));
+endtask
+
+task automatic grant_expect_miss_count(input int counter_before, input int reports_before, input int added,
+                                       input string what);
+  int counter;
+  int reports;
+  logic [31:0] irq;
+  grant_misses_now(counter, reports);
+  check(reports - reports_before == added,
+        $sformatf("%s: %0d miss reports, the test expects %0d", what, reports - reports_before, added));
+  check(counter - counter_before == added,
+        $sformatf("%s: MISSES counter rose by %0d for %0d reports", what, counter - counter_before, added));
+  reg_read(ADDR_IRQ_STATUS, irq);
+  check(irq[IRQ_GRANT_MISS] == 1'b1, {what, ": grant-miss interrupt cause not set"});
+endtask
+
+// Sync lost after a record was queued and back a few hundred cycles before
+// its start: transmission is allowed and sync is high at start minus 1, but
+// the transmitter is still powering up.
+task automatic grant_late_after_sync_round(input string what);
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] frame_time;
+  logic [TAG_W-1:0] tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  // sync returns at the first frame start 2,000 cycles after the release
+  wait_frame(0);
+  @(negedge clk);
+  frame_time = local_time;
+  start = frame_time + 32'(FRAME_CYCLES) + 32'd400;
+  tag = grant_new_tag();
+  grant_send(start, 17'd500, 1'b0, tag);
+  grant_wait_accept(tag);
+  wait_cycles(1000);
+  u_framer.force_loss = 1'b1;
+  grant_wait_tx(1'b0, 40_000, {what, ": transmitter off without sync"});
+  grant_wait_time(frame_time + 32'd40_000);
+  u_framer.force_loss = 1'b0;
+
+  grant_wait_time(start);
+  check(grant_sync_rise_cycle > cyc - 600 && grant_sync_rise_cycle < cyc - 8,
+        $sformatf("%s: stimulus: sync back %0d cycles before the start", what, cyc - grant_sync_rise_cycle));
+  check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: transmitter still powering up at the start"});
+  grant_expect_start_miss(tag, start, MISS_LATE, what);
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 1, what);
+endtask
+
+// WARMUP written below the transmitter's power-up: the record is taken with
+// a lead over that warm-up, and its turn-on comes too late.
+task automatic grant_late_short_warmup_round(input int warmup, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  int lead;
+  int counter;
+  int reports;
+  reg_write(ADDR_WARMUP, 32'(warmup));
+  wait_cycles(4);
+  check(grant_warmup() == warmup, {what, ": grant model follows the WARMUP write"});
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+  check(grant_tx_all_off(), {what, ": stimulus: transmitter off before the record"});
+
+  tag = grant_new_tag();
+  lead = warmup + grant_guard() + 1000;
+  grant_send_lead(lead, 500, tag);
+  grant_expect_lead(tag, lead);
+  start = grant_start_of(tag);
+  grant_wait_time(start);
+  check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: transmitter still powering up at the start"});
+  grant_expect_start_miss(tag, start, MISS_LATE, what);
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 1, what);
+  reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
+  wait_cycles(4);
+endtask
+
+task automatic test_grant_miss_late();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_tx_times(2000, 1000);
+  grant_configure(64, 1000);
+  rbl_psm_grant_model_warmup_floor(gm, grant_warmup_rule());
+  grant_full_power();
+  grant_late_after_sync_round("sync back before the start");
+  wait_sync(200_000);
+  grant_wait_tx(1'b1, 100_000, "transmitter back after sync");
+
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_late_short_warmup_round(200, "warm-up of 200 cycles in doze");
+  grant_finish();
+endtask
+
+// A record accepted in asleep or watch-off wakes nothing. With its start
+// before the timed wake, transmission is not allowed at start minus 1.
+// A past record accepted 2 cycles before that start has its report due in
+// the same cycle, so it gives way to the start miss and leaves one cycle
+// later. Its start lies before the end of the record ahead of it, so its
+// reason is order.
+task automatic grant_state_round(input int mode, input string what);
+  psm_state_e low;
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  logic [TAG_W-1:0] past_tag;
+  longint accept_cycle;
+  int lead;
+  int counter;
+  int reports;
+  low = grant_low_of(mode);
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, {what, ": active-free before the mode"});
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, mode));
+  wait_state(low, 8 * FRAME_CYCLES, {what, ": receiver-off state"});
+  @(negedge clk);
+
+  tag = grant_new_tag();
+  lead = grant_warmup() + grant_guard() + 20_000;
+  grant_send_lead(lead, 500, tag);
+  grant_expect_lead(tag, lead);
+  accept_cycle = gm_accept_cycle;
+  start = grant_start_of(tag);
+
+  past_tag = grant_new_tag();
+  grant_wait_time(start - 32'd3);
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, past_tag);
+  grant_wait_accept(past_tag);
+  check(grant_accepted_time[int'(past_tag)] == start - 32'd2,
+        {what, ": stimulus: past record accepted 2 cycles before the start"});
+
+  grant_wait_time(start);
+  check(state == low && gm_entered[low] < accept_cycle,
+        {what, ": stimulus: still in the receiver-off state at the start"});
+  check(grant_tx_req_count() == 0, {what, ": TX requested in a receiver-off state"});
+  grant_expect_start_miss(tag, start, MISS_STATE, what);
+  grant_expect_outcome(past_tag, MISS_ORDER, {what, ": past record beside the start miss"});
+  check(TIME_W'(grant_miss_time[int'(past_tag)]) == start + 32'd1,
+        $sformatf("%s: order miss reported %0d cycles after the start, not in the next cycle", what,
+                  signed'(TIME_W'(grant_miss_time[int'(past_tag)]) - start)));
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 2, what);
+endtask
+
+task automatic test_grant_miss_state();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_state_round(1, "asleep");
+  grant_state_round(2, "watch-off");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A GUARD or WARMUP write meeting an acceptance. A record accepted in the
+// write's access cycle or before keeps the old value, and one accepted in any
+// later cycle takes the new one.
+
+// Write and offer so the record is accepted offset cycles after the write
+task automatic grant_write_with_record(input logic [ADDR_W-1:0] addr, input int value, input int offset,
+                                       input int lead, input logic [TAG_W-1:0] tag, input string what);
+  logic [TIME_W-1:0] start;
+  @(negedge clk);
+  check(u_grant.quiet() && grant_ready === 1'b1, {what, ": stimulus: source idle and queue open"});
+
+  // The write's access cycle is 2 cycles after the call, an offer is taken 1 cycle after its own.
+  fork
+    reg_write(addr, 32'(value));
+    begin
+      repeat (offset + 1) @(negedge clk);
+      grant_send(local_time + 32'd1 + 32'(lead), 17'd500, 1'b0, tag);
+    end
+  join
+  grant_wait_accept(tag);
+  check(gm_accept_cycle - grant_config_write_cycle == offset && grant_config_write_addr == addr,
+        $sformatf("%s: stimulus: record accepted %0d cycles after the write, aimed at %0d", what,
+                  gm_accept_cycle - grant_config_write_cycle, offset));
+  check(rbl_psm_grant_model_lead(gm, int'(tag)) == lead, {what, ": stimulus: lead at acceptance"});
+endtask
+
+task automatic test_grant_config_write();
+  int rule;
+  int high;
+  int guard;
+  int offsets[4];
+  logic [TAG_W-1:0] tag;
+  longint rise_before;
+  longint turn_on;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_tx_times(2000, 1000);
+  grant_configure(64, 1000);
+  rule = grant_warmup_rule();
+  high = rule + 4000;
+  guard = grant_guard();
+  offsets = '{-1, 0, 1, 2};
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+
+  // GUARD raised by 5,000: the turn-on time, and so the TX request, moves with it
+  foreach (offsets[i]) begin
+    string what;
+    int taken;
+    int lead;
+    what = $sformatf("GUARD raised, record %0d cycles after the write", offsets[i]);
+    taken = offsets[i] >= 1 ? guard + 5000 : guard;
+    lead = rule + guard + 5000 + 3000;
+    reg_write(ADDR_GUARD, 32'(guard));
+    wait_cycles(4);
+    rise_before = gm_tx_rise_cycle;
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_GUARD, guard + 5000, offsets[i], lead, tag, what);
+    turn_on = gm_accept_cycle + lead - taken - rule;
+    grant_limit(lead, {what, ": TX request at the turn-on"});
+    wait (gm_tx_rise_cycle != rise_before);
+    grant_unlimit();
+    grant_check_later(gm_tx_rise_cycle >= turn_on && gm_tx_rise_cycle <= turn_on + GRANT_FIXED_LATENCY,
+                      $sformatf("%s: TX request rose %0d cycles after the turn-on for a guard of %0d", what,
+                                gm_tx_rise_cycle - turn_on, taken));
+    grant_expect_outcome(tag, GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+  reg_write(ADDR_GUARD, 32'(guard));
+
+  // WARMUP raised: a lead between the two values is a lead miss only with the new one
+  foreach (offsets[i]) begin
+    string what;
+    bit takes_new;
+    what = $sformatf("WARMUP raised, record %0d cycles after the write", offsets[i]);
+    takes_new = offsets[i] >= 1;
+    reg_write(ADDR_WARMUP, 32'(rule));
+    wait_cycles(4);
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_WARMUP, high, offsets[i], rule + 1000, tag, what);
+    grant_expect_outcome(tag, takes_new ? MISS_LEAD : GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+
+  // WARMUP lowered: the same lead is a lead miss only with the old one
+  foreach (offsets[i]) begin
+    string what;
+    bit takes_new;
+    what = $sformatf("WARMUP lowered, record %0d cycles after the write", offsets[i]);
+    takes_new = offsets[i] >= 1;
+    reg_write(ADDR_WARMUP, 32'(high));
+    wait_cycles(4);
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_WARMUP, rule, offsets[i], rule + 1000, tag, what);
+    grant_expect_outcome(tag, takes_new ? GM_SERVED : MISS_LEAD, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+  reg_write(ADDR_WARMUP, 32'(rule));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1336,6 +1655,9 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_tx_reversal": test_grant_tx_reversal();
     "grant_tx_ready_reversal": test_grant_tx_ready_reversal();
     "grant_time_wrap": test_grant_time_wrap();
+    "grant_miss_late": test_grant_miss_late();
+    "grant_miss_state": test_grant_miss_state();
+    "grant_config_write": test_grant_config_write();
     default: known = 1'b0;
   endcase
 endtask
