@@ -1638,6 +1638,152 @@ task automatic test_grant_config_write();
 endtask
 
 // ---------------------------------------------------------------------------
+// Full queue: a waiting record is taken in the head's start cycle, and an
+// acceptance miss that fills the queue drops ready for its check cycle only
+
+task automatic grant_fill(input int count, input logic [TIME_W-1:0] first_start, input int spacing,
+                          ref logic [TAG_W-1:0] tags[$]);
+  for (int i = 0; i < count; i++) begin
+    tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(spacing * i), 17'd400, 1'b0, tags[tags.size()-1]);
+  end
+endtask
+
+task automatic test_grant_full_head();
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] tags[$];
+  logic [TAG_W-1:0] waiting;
+  logic [TAG_W-1:0] on_time;
+  logic [TAG_W-1:0] order_tag;
+  logic [TAG_W-1:0] after_tag;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+
+  // one record waits behind a full queue
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  grant_fill(GRANT_DEPTH, first_start, 600, tags);
+  waiting = grant_new_tag();
+  grant_send(first_start + 32'(600 * GRANT_DEPTH), 17'd400, 1'b0, waiting);
+  grant_wait_time(first_start - 32'd100);
+  check(grant_ready === 1'b0 && grant_valid === 1'b1 && grant_tag == waiting,
+        "stimulus: a record waits on the full queue");
+  grant_wait_accept(waiting);
+  check(grant_accepted_time[int'(waiting)] == first_start,
+        $sformatf("record waiting on the full queue taken %0d cycles after the head's start",
+                  signed'(grant_accepted_time[int'(waiting)] - first_start)));
+
+  // a record offered in the next head's start cycle is taken in it
+  on_time = grant_new_tag();
+  grant_wait_time(first_start + 32'd599);
+  check(grant_ready === 1'b0, "stimulus: queue full again before the second head's start");
+  grant_send(first_start + 32'(600 * (GRANT_DEPTH + 1)), 17'd400, 1'b0, on_time);
+  grant_wait_accept(on_time);
+  check(grant_accepted_time[int'(on_time)] == first_start + 32'd600,
+        $sformatf("record offered in the head's start cycle taken %0d cycles after it",
+                  signed'(grant_accepted_time[int'(on_time)] - first_start - 32'd600)));
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, "record of the full queue");
+  grant_expect_outcome(waiting, GM_SERVED, "record taken at the head's start");
+  grant_expect_outcome(on_time, GM_SERVED, "record offered in the head's start cycle");
+  grant_drain();
+
+  // GRANT_DEPTH - 1 records queued, then an order miss and a record right behind it
+  tags.delete();
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  grant_fill(GRANT_DEPTH - 1, first_start, 600, tags);
+  order_tag = grant_new_tag();
+  after_tag = grant_new_tag();
+  grant_send(first_start + 32'd100, 17'd100, 1'b0, order_tag);
+  grant_send(first_start + 32'(600 * GRANT_DEPTH), 17'd400, 1'b0, after_tag);
+  grant_wait_accept(after_tag);
+  check(grant_accepted_time[int'(after_tag)] == grant_accepted_time[int'(order_tag)] + 32'd2,
+        $sformatf("record behind an acceptance miss on a full queue taken %0d cycles after it, not 2",
+                  signed'(grant_accepted_time[int'(after_tag)] - grant_accepted_time[int'(order_tag)])));
+  grant_expect_outcome(order_tag, MISS_ORDER, "record overlapping the one before, filling the queue");
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, "record ahead of the acceptance miss");
+  grant_expect_outcome(after_tag, GM_SERVED, "record behind the acceptance miss");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A forced-wake record meeting the entry to doze. With E the first cycle
+// o_state would show doze, a flag at the port in E - 2 reaches the deciding
+// cycle and wins; a flag in E - 1 comes a cycle late, so the entry happens
+// and the wake follows in E + 1.
+
+longint grant_frame_cycle = -1;
+logic [TIME_W-1:0] grant_frame_time = '0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && frame_sync === 1'b1) begin
+    grant_frame_cycle = cyc - 1;
+    grant_frame_time = local_time;
+  end
+end
+
+task automatic grant_forced_entry_round(input int before_entry, input string what);
+  logic [TIME_W-1:0] frame_time;
+  longint frame_cycle;
+  logic [TAG_W-1:0] tag;
+  logic [31:0] forced_before;
+  logic [31:0] entries_before;
+  logic [31:0] forced_after;
+  logic [31:0] entries_after;
+  logic [31:0] cause;
+
+  // doze-aware entered from doze on a frame strobe, two cycles after the frame sync
+  wait_state(ST_DOZE, 4 * FRAME_CYCLES, {what, ": doze"});
+  wait_state(ST_DOZE_AWARE, 4 * FRAME_CYCLES, {what, ": doze-aware after the low-power timer"});
+  @(negedge clk);
+  check(gm_entered[ST_DOZE_AWARE] == grant_frame_cycle + 3,
+        $sformatf("%s: doze-aware entered %0d cycles after the frame sync, not 3", what,
+                  gm_entered[ST_DOZE_AWARE] - grant_frame_cycle));
+  frame_time = grant_frame_time + 32'(FRAME_CYCLES);
+  frame_cycle = grant_frame_cycle + FRAME_CYCLES;
+  counter_read(CNT_WAKE_FORCED, forced_before);
+  counter_read(CNT_ENTRY_DOZE, entries_before);
+
+  // the flag at E - before_entry, where E is 3 cycles after the next frame sync
+  tag = grant_new_tag();
+  grant_wait_time(frame_time + 32'(2 - before_entry));
+  grant_send(local_time + 32'(grant_warmup() + grant_guard() + 5000), 17'd500, 1'b1, tag);
+  grant_wait_accept(tag);
+  check(grant_frame_cycle == frame_cycle && gm_accept_cycle == frame_cycle + 3 - before_entry,
+        $sformatf("%s: stimulus: forced flag %0d cycles after the frame sync, aimed at %0d", what,
+                  gm_accept_cycle - grant_frame_cycle, 3 - before_entry));
+  wait_state(ST_ACTIVE_HELD, 16, {what, ": forced wake"});
+  @(negedge clk);
+
+  counter_read(CNT_WAKE_FORCED, forced_after);
+  counter_read(CNT_ENTRY_DOZE, entries_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(forced_after - forced_before == 1, $sformatf("%s: %0d forced wakes counted", what, forced_after - forced_before));
+  check(cause[2:0] == CAUSE_FORCED, $sformatf("%s: CAUSE %0d after a forced wake", what, cause[2:0]));
+  if (before_entry >= 2) begin
+    check(gm_entered[ST_ACTIVE_HELD] == frame_cycle + 3 && gm_entered[ST_DOZE] < frame_cycle,
+          $sformatf("%s: doze-aware should go to active-held at the strobe; active-held at %0d, doze at %0d, frame %0d",
+                    what, gm_entered[ST_ACTIVE_HELD], gm_entered[ST_DOZE], frame_cycle));
+    check(entries_after == entries_before, {what, ": doze entry counted although the wake won"});
+  end else begin
+    check(gm_entered[ST_DOZE] == frame_cycle + 3 && gm_entered[ST_ACTIVE_HELD] == frame_cycle + 4,
+          $sformatf("%s: doze should be entered at the strobe and left a cycle later; doze at %0d, active-held at %0d, frame %0d",
+                    what, gm_entered[ST_DOZE], gm_entered[ST_ACTIVE_HELD], frame_cycle));
+    check(entries_after - entries_before == 1, {what, ": doze entry not counted before the wake"});
+  end
+  grant_expect_outcome(tag, GM_SERVED, {what, ": the forced record itself"});
+endtask
+
+task automatic test_grant_forced_entry();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(1));
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  grant_forced_entry_round(2, "forced flag 2 cycles before doze entry");
+  grant_forced_entry_round(1, "forced flag 1 cycle before doze entry");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1658,6 +1804,8 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_miss_late": test_grant_miss_late();
     "grant_miss_state": test_grant_miss_state();
     "grant_config_write": test_grant_config_write();
+    "grant_full_head": test_grant_full_head();
+    "grant_forced_entry": test_grant_forced_entry();
     default: known = 1'b0;
   endcase
 endtask
