@@ -1784,6 +1784,140 @@ task automatic test_grant_forced_entry();
 endtask
 
 // ---------------------------------------------------------------------------
+// A GAP write meeting an acceptance. GAP is read continuously, so a record
+// accepted with the write is bridged to the burst ahead of it by the new
+// value when that burst ends long after the write.
+
+task automatic grant_gap_write_round(input int old_gap, input int new_gap, input string what);
+  logic [TIME_W-1:0] start_ahead;
+  logic [TIME_W-1:0] end_ahead;
+  logic [TIME_W-1:0] start_next;
+  logic [TAG_W-1:0] tag_ahead;
+  logic [TAG_W-1:0] tag_next;
+  longint fall_before;
+  int space;
+  bit bridged;
+  reg_write(ADDR_GAP, 32'(old_gap));
+  wait_cycles(8);
+  check(grant_gap() == old_gap, {what, ": grant model follows the GAP write"});
+
+  // the next turn-on lies halfway between the two gaps after the burst ahead
+  space = (old_gap + new_gap) / 2;
+  bridged = space <= new_gap;
+  tag_ahead = grant_new_tag();
+  tag_next = grant_new_tag();
+  @(negedge clk);
+  start_ahead = local_time + 32'(grant_warmup() + grant_guard() + 1000);
+  end_ahead = start_ahead + 32'd6000;
+  start_next = end_ahead + 32'(space + grant_guard() + grant_warmup());
+  grant_send(start_ahead, 17'd6000, 1'b0, tag_ahead);
+  grant_wait_time(start_ahead + 32'd1000);
+
+  // the write's access cycle is 2 cycles after the call, the record is taken 2 cycles after its offer call
+  fork
+    reg_write(ADDR_GAP, 32'(new_gap));
+    grant_send(start_next, 17'd500, 1'b0, tag_next);
+  join
+  grant_wait_accept(tag_next);
+  check(gm_accept_cycle - grant_config_write_cycle == -1 && grant_config_write_addr == ADDR_GAP,
+        $sformatf("%s: stimulus: record accepted %0d cycles after the GAP write", what,
+                  gm_accept_cycle - grant_config_write_cycle));
+
+  grant_wait_time(end_ahead);
+  fall_before = gm_tx_fall_cycle;
+  grant_wait_time(end_ahead + 32'(space / 2));
+  grant_status_check();
+  grant_wait_time(start_next - 32'(grant_guard() + grant_warmup()));
+  if (bridged)
+    check(gm_tx_fall_cycle == fall_before, $sformatf("%s: TX request fell in a gap of %0d cycles, GAP now %0d", what,
+                                                     space, new_gap));
+  else
+    check(gm_tx_fall_cycle > fall_before, $sformatf("%s: TX request held over a gap of %0d cycles, GAP now %0d", what,
+                                                    space, new_gap));
+  grant_expect_outcome(tag_ahead, GM_SERVED, {what, ": burst ahead"});
+  grant_expect_outcome(tag_next, GM_SERVED, {what, ": record taken with the write"});
+  grant_drain();
+  grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+endtask
+
+task automatic test_grant_gap_write();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40), .gap(2000));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_gap_write_round(2000, 6000, "GAP raised");
+  grant_gap_write_round(6000, 2000, "GAP lowered");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A record accepted in the cycle the operational state is lost. The loss is a
+// remote wake and the record is queued as any other: in doze it is served,
+// and in asleep its start comes before receiver sync is back.
+
+task automatic grant_os_lost_meeting(input int lead, input string what, output logic [TAG_W-1:0] tag);
+  logic [31:0] remote_before;
+  logic [31:0] remote_after;
+  logic [31:0] cause;
+  longint event_cycle;
+  psm_state_e state_before;
+  counter_read(CNT_WAKE_REMOTE, remote_before);
+  state_before = state;
+  tag = grant_new_tag();
+  @(negedge clk);
+  u_olt.send(OLT_OS_LOST);
+  grant_send(local_time + 32'd1 + 32'(lead), 17'd500, 1'b0, tag);
+  @(posedge clk iff olt_valid === 1'b1);
+  event_cycle = cyc - 1;
+  grant_wait_accept(tag);
+  check(gm_accept_cycle == event_cycle, $sformatf("%s: stimulus: record accepted %0d cycles after the loss", what,
+                                                  gm_accept_cycle - event_cycle));
+  wait_cycles(8);
+  check(state_before == ST_DOZE || state_before == ST_ASLEEP, {what, ": stimulus: low-power state before the loss"});
+  check(gm_entered[ST_ACTIVE_HELD] > event_cycle && gm_entered[ST_ACTIVE_HELD] <= event_cycle + 4,
+        $sformatf("%s: active-held %0d cycles after the loss", what, gm_entered[ST_ACTIVE_HELD] - event_cycle));
+  counter_read(CNT_WAKE_REMOTE, remote_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(remote_after - remote_before == 1, $sformatf("%s: %0d remote wakes counted", what, remote_after - remote_before));
+  check(cause[2:0] == CAUSE_REMOTE, $sformatf("%s: CAUSE %0d after the loss", what, cause[2:0]));
+  check(rbl_psm_grant_model_lead(gm, int'(tag)) == lead, {what, ": stimulus: lead at acceptance"});
+endtask
+
+task automatic test_grant_os_lost();
+  logic [TAG_W-1:0] tag;
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] next_frame;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+
+  // doze with the transmitter off
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_os_lost_meeting(grant_warmup() + grant_guard() + 2000, "doze", tag);
+  grant_expect_outcome(tag, GM_SERVED, "doze: record accepted with the loss");
+  grant_drain();
+  olt_allow(3'b111);
+
+  // asleep, a few thousand cycles after a frame start: sync needs the next one
+  grant_wait_lock();
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, "active-free before cyclic sleep");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep");
+  next_frame = grant_frame_time;
+  while (signed'(next_frame - local_time) < 0) next_frame += 32'(FRAME_CYCLES);
+  grant_wait_time(next_frame + 32'd100);
+  check(state == ST_ASLEEP, "stimulus: still asleep at the frame start");
+  grant_os_lost_meeting(grant_warmup() + grant_guard() + 2000, "asleep", tag);
+  start = grant_start_of(tag);
+  grant_wait_time(start);
+  check(rx_sync !== 1'b1, "stimulus: receiver sync still low at the start");
+  grant_expect_start_miss(tag, start, MISS_SYNC, "asleep: record accepted with the loss");
+  olt_allow(3'b111);
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1806,6 +1940,8 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_config_write": test_grant_config_write();
     "grant_full_head": test_grant_full_head();
     "grant_forced_entry": test_grant_forced_entry();
+    "grant_gap_write": test_grant_gap_write();
+    "grant_os_lost": test_grant_os_lost();
     default: known = 1'b0;
   endcase
 endtask
