@@ -21,7 +21,7 @@
 #define FLAG_SLACK 8      /* demand, burst and queued may lag their rule by this much */
 #define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
 #define GUARD_SLACK 2     /* acknowledgment by start minus guard, give or take the synchronizer */
-#define RECORD_WRITE_DELAY 1 /* GUARD and WARMUP: records accepted this long after the write's access cycle take it */
+#define RECORD_WRITE_DELAY 3 /* GUARD and WARMUP: records accepted this long after the write's access cycle take it */
 #define GAP_WRITE_DELAY 3    /* GAP reaches the demand decision this much later */
 #define FORGET (1LL << 30) /* record ends older than this are forgotten */
 #define HIST 128

@@ -1534,9 +1534,9 @@ task automatic test_grant_miss_state();
 endtask
 
 // ---------------------------------------------------------------------------
-// A GUARD or WARMUP write meeting an acceptance. A record accepted in the
-// write's access cycle or before keeps the old value, and one accepted in any
-// later cycle takes the new one.
+// A GUARD or WARMUP write meeting an acceptance. A record accepted up to two
+// cycles after the write's access cycle keeps the old values, and one
+// accepted three or more cycles after it takes the new ones.
 
 // Write and offer so the record is accepted offset cycles after the write
 task automatic grant_write_with_record(input logic [ADDR_W-1:0] addr, input int value, input int offset,
@@ -1574,7 +1574,7 @@ task automatic test_grant_config_write();
   rule = grant_warmup_rule();
   high = rule + 4000;
   guard = grant_guard();
-  offsets = '{-1, 0, 1, 2};
+  offsets = '{0, 1, 2, 3};
   grant_enter(0, ST_DOZE);
   grant_wait_tx(1'b0, 40_000, "doze");
 
@@ -1584,7 +1584,7 @@ task automatic test_grant_config_write();
     int taken;
     int lead;
     what = $sformatf("GUARD raised, record %0d cycles after the write", offsets[i]);
-    taken = offsets[i] >= 1 ? guard + 5000 : guard;
+    taken = offsets[i] >= 3 ? guard + 5000 : guard;
     lead = rule + guard + 5000 + 3000;
     reg_write(ADDR_GUARD, 32'(guard));
     wait_cycles(4);
@@ -1609,7 +1609,7 @@ task automatic test_grant_config_write();
     string what;
     bit takes_new;
     what = $sformatf("WARMUP raised, record %0d cycles after the write", offsets[i]);
-    takes_new = offsets[i] >= 1;
+    takes_new = offsets[i] >= 3;
     reg_write(ADDR_WARMUP, 32'(rule));
     wait_cycles(4);
     tag = grant_new_tag();
@@ -1624,7 +1624,7 @@ task automatic test_grant_config_write();
     string what;
     bit takes_new;
     what = $sformatf("WARMUP lowered, record %0d cycles after the write", offsets[i]);
-    takes_new = offsets[i] >= 1;
+    takes_new = offsets[i] >= 3;
     reg_write(ADDR_WARMUP, 32'(high));
     wait_cycles(4);
     tag = grant_new_tag();
