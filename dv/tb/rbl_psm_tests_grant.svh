@@ -14,6 +14,7 @@ import "DPI-C" function longint rbl_psm_grant_model_accept_step(input chandle ha
 import "DPI-C" function int rbl_psm_grant_model_lead(input chandle handle, input int tag);
 import "DPI-C" function int rbl_psm_grant_model_stat(input chandle handle, input int which);
 import "DPI-C" function int rbl_psm_grant_model_config(input chandle handle, input int which);
+import "DPI-C" function void rbl_psm_grant_model_warmup_floor(input chandle handle, input int cycles);
 import "DPI-C" function string rbl_psm_grant_model_first_unserved(input chandle handle);
 import "DPI-C" function int rbl_psm_grant_model_finish(input chandle handle);
 import "DPI-C" function void rbl_psm_grant_model_dump(input chandle handle);
@@ -1319,6 +1320,604 @@ task automatic test_grant_time_wrap();
 endtask
 
 // ---------------------------------------------------------------------------
+// Misses decided at the start: late and state, report by report
+
+longint grant_miss_time[int];
+int grant_miss_reason_seen[int];
+logic [TIME_W-1:0] grant_accepted_start[int];
+logic [TIME_W-1:0] grant_accepted_time[int];
+longint grant_sync_rise_cycle = -1;
+longint grant_config_write_cycle = -1;
+logic [ADDR_W-1:0] grant_config_write_addr = '0;
+logic grant_sync_prev = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && miss_valid === 1'b1) begin
+    grant_miss_time[int'(miss_tag)] = longint'(local_time);
+    grant_miss_reason_seen[int'(miss_tag)] = int'(miss_reason);
+  end
+  if (rst_n === 1'b1 && grant_valid === 1'b1 && grant_ready === 1'b1) begin
+    grant_accepted_start[int'(grant_tag)] = grant_start;
+    grant_accepted_time[int'(grant_tag)] = local_time;
+  end
+  if (rx_sync === 1'b1 && !grant_sync_prev) grant_sync_rise_cycle = cyc - 1;
+  grant_sync_prev = rx_sync === 1'b1;
+  if (psel && penable && pwrite && pready === 1'b1 && (paddr == ADDR_GUARD || paddr == ADDR_WARMUP || paddr == ADDR_GAP))
+  begin
+    grant_config_write_cycle = cyc - 1;
+    grant_config_write_addr = paddr;
+  end
+end
+
+function automatic logic [TIME_W-1:0] grant_start_of(input logic [TAG_W-1:0] tag);
+  return grant_accepted_start[int'(tag)];
+endfunction
+
+task automatic grant_misses_now(output int counter, output int reports);
+  logic [31:0] data;
+  counter_read(CNT_GRANT_MISS, data);
+  counter = int'(data);
+  reports = rbl_psm_grant_model_stat(gm, GM_ST_MISSED);
+endtask
+
+task automatic grant_clear_miss_irq();
+  reg_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_GRANT_MISS);
+endtask
+
+// One miss report: reason at the port, the cycle it lands in, the interrupt
+// and the MISSES counter. A start miss lands in its start cycle exactly.
+task automatic grant_expect_start_miss(input logic [TAG_W-1:0] tag, input logic [TIME_W-1:0] start, input int reason,
+                                       input string what);
+  grant_expect_outcome(tag, reason, what);
+  check(grant_miss_reason_seen.exists(int'(tag)), $sformatf("%s: no miss report for record 0x%04h", what, tag));
+  check(grant_miss_reason_seen[int'(tag)] == reason,
+        $sformatf("%s: o_miss_reason %0d, the specification gives %0d", what, grant_miss_reason_seen[int'(tag)],
+                  reason));
+  check(TIME_W'(grant_miss_time[int'(tag)]) == start,
+        $sformatf("%s: miss report at local time 0x%08h, start 0x%08h", what, TIME_W'(grant_miss_time[int'(tag)]),
+                  start));
+endtask
+
+task automatic grant_expect_miss_count(input int counter_before, input int reports_before, input int added,
+                                       input string what);
+  int counter;
+  int reports;
+  logic [31:0] irq;
+  grant_misses_now(counter, reports);
+  check(reports - reports_before == added,
+        $sformatf("%s: %0d miss reports, the test expects %0d", what, reports - reports_before, added));
+  check(counter - counter_before == added,
+        $sformatf("%s: MISSES counter rose by %0d for %0d reports", what, counter - counter_before, added));
+  reg_read(ADDR_IRQ_STATUS, irq);
+  check(irq[IRQ_GRANT_MISS] == 1'b1, {what, ": grant-miss interrupt cause not set"});
+endtask
+
+// Sync lost after a record was queued and back a few hundred cycles before
+// its start: transmission is allowed and sync is high at start minus 1, but
+// the transmitter is still powering up.
+task automatic grant_late_after_sync_round(input string what);
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] frame_time;
+  logic [TAG_W-1:0] tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  // sync returns at the first frame start 2,000 cycles after the release
+  wait_frame(0);
+  @(negedge clk);
+  frame_time = local_time;
+  start = frame_time + 32'(FRAME_CYCLES) + 32'd400;
+  tag = grant_new_tag();
+  grant_send(start, 17'd500, 1'b0, tag);
+  grant_wait_accept(tag);
+  wait_cycles(1000);
+  u_framer.force_loss = 1'b1;
+  grant_wait_tx(1'b0, 40_000, {what, ": transmitter off without sync"});
+  grant_wait_time(frame_time + 32'd40_000);
+  u_framer.force_loss = 1'b0;
+
+  grant_wait_time(start);
+  check(grant_sync_rise_cycle > cyc - 600 && grant_sync_rise_cycle < cyc - 8,
+        $sformatf("%s: stimulus: sync back %0d cycles before the start", what, cyc - grant_sync_rise_cycle));
+  check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: transmitter still powering up at the start"});
+  grant_expect_start_miss(tag, start, MISS_LATE, what);
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 1, what);
+endtask
+
+// WARMUP written below the transmitter's power-up: the record is taken with
+// a lead over that warm-up, and its turn-on comes too late.
+task automatic grant_late_short_warmup_round(input int warmup, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  int lead;
+  int counter;
+  int reports;
+  reg_write(ADDR_WARMUP, 32'(warmup));
+  wait_cycles(4);
+  check(grant_warmup() == warmup, {what, ": grant model follows the WARMUP write"});
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+  check(grant_tx_all_off(), {what, ": stimulus: transmitter off before the record"});
+
+  tag = grant_new_tag();
+  lead = warmup + grant_guard() + 1000;
+  grant_send_lead(lead, 500, tag);
+  grant_expect_lead(tag, lead);
+  start = grant_start_of(tag);
+  grant_wait_time(start);
+  check(grant_tx_up() != GRANT_TX_MASK, {what, ": stimulus: transmitter still powering up at the start"});
+  grant_expect_start_miss(tag, start, MISS_LATE, what);
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 1, what);
+  reg_write(ADDR_WARMUP, 32'(grant_warmup_rule()));
+  wait_cycles(4);
+endtask
+
+task automatic test_grant_miss_late();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_tx_times(2000, 1000);
+  grant_configure(64, 1000);
+  rbl_psm_grant_model_warmup_floor(gm, grant_warmup_rule());
+  grant_full_power();
+  grant_late_after_sync_round("sync back before the start");
+  wait_sync(200_000);
+  grant_wait_tx(1'b1, 100_000, "transmitter back after sync");
+
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_late_short_warmup_round(200, "warm-up of 200 cycles in doze");
+  grant_finish();
+endtask
+
+// A record accepted in asleep or watch-off wakes nothing. With its start
+// before the timed wake, transmission is not allowed at start minus 1.
+// A past record accepted 2 cycles before that start has its report due in
+// the same cycle, so it gives way to the start miss and leaves one cycle
+// later. Its start lies before the end of the record ahead of it, so its
+// reason is order.
+task automatic grant_state_round(input int mode, input string what);
+  psm_state_e low;
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  logic [TAG_W-1:0] past_tag;
+  longint accept_cycle;
+  int lead;
+  int counter;
+  int reports;
+  low = grant_low_of(mode);
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, {what, ": active-free before the mode"});
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, mode));
+  wait_state(low, 8 * FRAME_CYCLES, {what, ": receiver-off state"});
+  @(negedge clk);
+
+  tag = grant_new_tag();
+  lead = grant_warmup() + grant_guard() + 20_000;
+  grant_send_lead(lead, 500, tag);
+  grant_expect_lead(tag, lead);
+  accept_cycle = gm_accept_cycle;
+  start = grant_start_of(tag);
+
+  past_tag = grant_new_tag();
+  grant_wait_time(start - 32'd3);
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, past_tag);
+  grant_wait_accept(past_tag);
+  check(grant_accepted_time[int'(past_tag)] == start - 32'd2,
+        {what, ": stimulus: past record accepted 2 cycles before the start"});
+
+  grant_wait_time(start);
+  check(state == low && gm_entered[low] < accept_cycle,
+        {what, ": stimulus: still in the receiver-off state at the start"});
+  check(grant_tx_req_count() == 0, {what, ": TX requested in a receiver-off state"});
+  grant_expect_start_miss(tag, start, MISS_STATE, what);
+  grant_expect_outcome(past_tag, MISS_ORDER, {what, ": past record beside the start miss"});
+  check(TIME_W'(grant_miss_time[int'(past_tag)]) == start + 32'd1,
+        $sformatf("%s: order miss reported %0d cycles after the start, not in the next cycle", what,
+                  signed'(TIME_W'(grant_miss_time[int'(past_tag)]) - start)));
+  grant_drain();
+  grant_expect_miss_count(counter, reports, 2, what);
+endtask
+
+task automatic test_grant_miss_state();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_state_round(1, "asleep");
+  grant_state_round(2, "watch-off");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A GUARD or WARMUP write meeting an acceptance. A record accepted up to two
+// cycles after the write's access cycle keeps the old values, and one
+// accepted three or more cycles after it takes the new ones.
+
+// Write and offer so the record is accepted offset cycles after the write
+task automatic grant_write_with_record(input logic [ADDR_W-1:0] addr, input int value, input int offset,
+                                       input int lead, input logic [TAG_W-1:0] tag, input string what);
+  logic [TIME_W-1:0] start;
+  @(negedge clk);
+  check(u_grant.quiet() && grant_ready === 1'b1, {what, ": stimulus: source idle and queue open"});
+
+  // The write's access cycle is 2 cycles after the call, an offer is taken 1 cycle after its own.
+  fork
+    reg_write(addr, 32'(value));
+    begin
+      repeat (offset + 1) @(negedge clk);
+      grant_send(local_time + 32'd1 + 32'(lead), 17'd500, 1'b0, tag);
+    end
+  join
+  grant_wait_accept(tag);
+  check(gm_accept_cycle - grant_config_write_cycle == offset && grant_config_write_addr == addr,
+        $sformatf("%s: stimulus: record accepted %0d cycles after the write, aimed at %0d", what,
+                  gm_accept_cycle - grant_config_write_cycle, offset));
+  check(rbl_psm_grant_model_lead(gm, int'(tag)) == lead, {what, ": stimulus: lead at acceptance"});
+endtask
+
+task automatic test_grant_config_write();
+  int rule;
+  int high;
+  int guard;
+  int offsets[4];
+  logic [TAG_W-1:0] tag;
+  longint rise_before;
+  longint turn_on;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_tx_times(2000, 1000);
+  grant_configure(64, 1000);
+  rule = grant_warmup_rule();
+  high = rule + 4000;
+  guard = grant_guard();
+  offsets = '{0, 1, 2, 3};
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+
+  // GUARD raised by 5,000: the turn-on time, and so the TX request, moves with it
+  foreach (offsets[i]) begin
+    string what;
+    int taken;
+    int lead;
+    what = $sformatf("GUARD raised, record %0d cycles after the write", offsets[i]);
+    taken = offsets[i] >= 3 ? guard + 5000 : guard;
+    lead = rule + guard + 5000 + 3000;
+    reg_write(ADDR_GUARD, 32'(guard));
+    wait_cycles(4);
+    rise_before = gm_tx_rise_cycle;
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_GUARD, guard + 5000, offsets[i], lead, tag, what);
+    turn_on = gm_accept_cycle + lead - taken - rule;
+    grant_limit(lead, {what, ": TX request at the turn-on"});
+    wait (gm_tx_rise_cycle != rise_before);
+    grant_unlimit();
+    grant_check_later(gm_tx_rise_cycle >= turn_on && gm_tx_rise_cycle <= turn_on + GRANT_FIXED_LATENCY,
+                      $sformatf("%s: TX request rose %0d cycles after the turn-on for a guard of %0d", what,
+                                gm_tx_rise_cycle - turn_on, taken));
+    grant_expect_outcome(tag, GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+  reg_write(ADDR_GUARD, 32'(guard));
+
+  // WARMUP raised: a lead between the two values is a lead miss only with the new one
+  foreach (offsets[i]) begin
+    string what;
+    bit takes_new;
+    what = $sformatf("WARMUP raised, record %0d cycles after the write", offsets[i]);
+    takes_new = offsets[i] >= 3;
+    reg_write(ADDR_WARMUP, 32'(rule));
+    wait_cycles(4);
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_WARMUP, high, offsets[i], rule + 1000, tag, what);
+    grant_expect_outcome(tag, takes_new ? MISS_LEAD : GM_SERVED, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+
+  // WARMUP lowered: the same lead is a lead miss only with the old one
+  foreach (offsets[i]) begin
+    string what;
+    bit takes_new;
+    what = $sformatf("WARMUP lowered, record %0d cycles after the write", offsets[i]);
+    takes_new = offsets[i] >= 3;
+    reg_write(ADDR_WARMUP, 32'(high));
+    wait_cycles(4);
+    tag = grant_new_tag();
+    grant_write_with_record(ADDR_WARMUP, rule, offsets[i], rule + 1000, tag, what);
+    grant_expect_outcome(tag, takes_new ? GM_SERVED : MISS_LEAD, what);
+    grant_drain();
+    grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+  end
+  reg_write(ADDR_WARMUP, 32'(rule));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Full queue: a waiting record is taken in the head's start cycle, and an
+// acceptance miss that fills the queue drops ready for its check cycle only
+
+task automatic grant_fill(input int count, input logic [TIME_W-1:0] first_start, input int spacing,
+                          ref logic [TAG_W-1:0] tags[$]);
+  for (int i = 0; i < count; i++) begin
+    tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(spacing * i), 17'd400, 1'b0, tags[tags.size()-1]);
+  end
+endtask
+
+task automatic test_grant_full_head();
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] tags[$];
+  logic [TAG_W-1:0] waiting;
+  logic [TAG_W-1:0] on_time;
+  logic [TAG_W-1:0] order_tag;
+  logic [TAG_W-1:0] after_tag;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+
+  // one record waits behind a full queue
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  grant_fill(GRANT_DEPTH, first_start, 600, tags);
+  waiting = grant_new_tag();
+  grant_send(first_start + 32'(600 * GRANT_DEPTH), 17'd400, 1'b0, waiting);
+  grant_wait_time(first_start - 32'd100);
+  check(grant_ready === 1'b0 && grant_valid === 1'b1 && grant_tag == waiting,
+        "stimulus: a record waits on the full queue");
+  grant_wait_accept(waiting);
+  check(grant_accepted_time[int'(waiting)] == first_start,
+        $sformatf("record waiting on the full queue taken %0d cycles after the head's start",
+                  signed'(grant_accepted_time[int'(waiting)] - first_start)));
+
+  // a record offered in the next head's start cycle is taken in it
+  on_time = grant_new_tag();
+  grant_wait_time(first_start + 32'd599);
+  check(grant_ready === 1'b0, "stimulus: queue full again before the second head's start");
+  grant_send(first_start + 32'(600 * (GRANT_DEPTH + 1)), 17'd400, 1'b0, on_time);
+  grant_wait_accept(on_time);
+  check(grant_accepted_time[int'(on_time)] == first_start + 32'd600,
+        $sformatf("record offered in the head's start cycle taken %0d cycles after it",
+                  signed'(grant_accepted_time[int'(on_time)] - first_start - 32'd600)));
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, "record of the full queue");
+  grant_expect_outcome(waiting, GM_SERVED, "record taken at the head's start");
+  grant_expect_outcome(on_time, GM_SERVED, "record offered in the head's start cycle");
+  grant_drain();
+
+  // GRANT_DEPTH - 1 records queued, then an order miss and a record right behind it
+  tags.delete();
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  grant_fill(GRANT_DEPTH - 1, first_start, 600, tags);
+  order_tag = grant_new_tag();
+  after_tag = grant_new_tag();
+  grant_send(first_start + 32'd100, 17'd100, 1'b0, order_tag);
+  grant_send(first_start + 32'(600 * GRANT_DEPTH), 17'd400, 1'b0, after_tag);
+  grant_wait_accept(after_tag);
+  check(grant_accepted_time[int'(after_tag)] == grant_accepted_time[int'(order_tag)] + 32'd2,
+        $sformatf("record behind an acceptance miss on a full queue taken %0d cycles after it, not 2",
+                  signed'(grant_accepted_time[int'(after_tag)] - grant_accepted_time[int'(order_tag)])));
+  grant_expect_outcome(order_tag, MISS_ORDER, "record overlapping the one before, filling the queue");
+  foreach (tags[i]) grant_expect_outcome(tags[i], GM_SERVED, "record ahead of the acceptance miss");
+  grant_expect_outcome(after_tag, GM_SERVED, "record behind the acceptance miss");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A forced-wake record meeting the entry to doze. With E the first cycle
+// o_state would show doze, a flag at the port in E - 2 reaches the deciding
+// cycle and wins; a flag in E - 1 comes a cycle late, so the entry happens
+// and the wake follows in E + 1.
+
+longint grant_frame_cycle = -1;
+logic [TIME_W-1:0] grant_frame_time = '0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && frame_sync === 1'b1) begin
+    grant_frame_cycle = cyc - 1;
+    grant_frame_time = local_time;
+  end
+end
+
+task automatic grant_forced_entry_round(input int before_entry, input string what);
+  logic [TIME_W-1:0] frame_time;
+  longint frame_cycle;
+  logic [TAG_W-1:0] tag;
+  logic [31:0] forced_before;
+  logic [31:0] entries_before;
+  logic [31:0] forced_after;
+  logic [31:0] entries_after;
+  logic [31:0] cause;
+
+  // doze-aware entered from doze on a frame strobe, two cycles after the frame sync
+  wait_state(ST_DOZE, 4 * FRAME_CYCLES, {what, ": doze"});
+  wait_state(ST_DOZE_AWARE, 4 * FRAME_CYCLES, {what, ": doze-aware after the low-power timer"});
+  @(negedge clk);
+  check(gm_entered[ST_DOZE_AWARE] == grant_frame_cycle + 3,
+        $sformatf("%s: doze-aware entered %0d cycles after the frame sync, not 3", what,
+                  gm_entered[ST_DOZE_AWARE] - grant_frame_cycle));
+  frame_time = grant_frame_time + 32'(FRAME_CYCLES);
+  frame_cycle = grant_frame_cycle + FRAME_CYCLES;
+  counter_read(CNT_WAKE_FORCED, forced_before);
+  counter_read(CNT_ENTRY_DOZE, entries_before);
+
+  // the flag at E - before_entry, where E is 3 cycles after the next frame sync
+  tag = grant_new_tag();
+  grant_wait_time(frame_time + 32'(2 - before_entry));
+  grant_send(local_time + 32'(grant_warmup() + grant_guard() + 5000), 17'd500, 1'b1, tag);
+  grant_wait_accept(tag);
+  check(grant_frame_cycle == frame_cycle && gm_accept_cycle == frame_cycle + 3 - before_entry,
+        $sformatf("%s: stimulus: forced flag %0d cycles after the frame sync, aimed at %0d", what,
+                  gm_accept_cycle - grant_frame_cycle, 3 - before_entry));
+  wait_state(ST_ACTIVE_HELD, 16, {what, ": forced wake"});
+  @(negedge clk);
+
+  counter_read(CNT_WAKE_FORCED, forced_after);
+  counter_read(CNT_ENTRY_DOZE, entries_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(forced_after - forced_before == 1, $sformatf("%s: %0d forced wakes counted", what, forced_after - forced_before));
+  check(cause[2:0] == CAUSE_FORCED, $sformatf("%s: CAUSE %0d after a forced wake", what, cause[2:0]));
+  if (before_entry >= 2) begin
+    check(gm_entered[ST_ACTIVE_HELD] == frame_cycle + 3 && gm_entered[ST_DOZE] < frame_cycle,
+          $sformatf("%s: doze-aware should go to active-held at the strobe; active-held at %0d, doze at %0d, frame %0d",
+                    what, gm_entered[ST_ACTIVE_HELD], gm_entered[ST_DOZE], frame_cycle));
+    check(entries_after == entries_before, {what, ": doze entry counted although the wake won"});
+  end else begin
+    check(gm_entered[ST_DOZE] == frame_cycle + 3 && gm_entered[ST_ACTIVE_HELD] == frame_cycle + 4,
+          $sformatf("%s: doze should be entered at the strobe and left a cycle later; doze at %0d, active-held at %0d, frame %0d",
+                    what, gm_entered[ST_DOZE], gm_entered[ST_ACTIVE_HELD], frame_cycle));
+    check(entries_after - entries_before == 1, {what, ": doze entry not counted before the wake"});
+  end
+  grant_expect_outcome(tag, GM_SERVED, {what, ": the forced record itself"});
+endtask
+
+task automatic test_grant_forced_entry();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(1));
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 0));
+  grant_forced_entry_round(2, "forced flag 2 cycles before doze entry");
+  grant_forced_entry_round(1, "forced flag 1 cycle before doze entry");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A GAP write meeting an acceptance. GAP is read continuously, so a record
+// accepted with the write is bridged to the burst ahead of it by the new
+// value when that burst ends long after the write.
+
+task automatic grant_gap_write_round(input int old_gap, input int new_gap, input string what);
+  logic [TIME_W-1:0] start_ahead;
+  logic [TIME_W-1:0] end_ahead;
+  logic [TIME_W-1:0] start_next;
+  logic [TAG_W-1:0] tag_ahead;
+  logic [TAG_W-1:0] tag_next;
+  longint fall_before;
+  int space;
+  bit bridged;
+  reg_write(ADDR_GAP, 32'(old_gap));
+  wait_cycles(8);
+  check(grant_gap() == old_gap, {what, ": grant model follows the GAP write"});
+
+  // the next turn-on lies halfway between the two gaps after the burst ahead
+  space = (old_gap + new_gap) / 2;
+  bridged = space <= new_gap;
+  tag_ahead = grant_new_tag();
+  tag_next = grant_new_tag();
+  @(negedge clk);
+  start_ahead = local_time + 32'(grant_warmup() + grant_guard() + 1000);
+  end_ahead = start_ahead + 32'd6000;
+  start_next = end_ahead + 32'(space + grant_guard() + grant_warmup());
+  grant_send(start_ahead, 17'd6000, 1'b0, tag_ahead);
+  grant_wait_time(start_ahead + 32'd1000);
+
+  // the write's access cycle is 2 cycles after the call, the record is taken 2 cycles after its offer call
+  fork
+    reg_write(ADDR_GAP, 32'(new_gap));
+    grant_send(start_next, 17'd500, 1'b0, tag_next);
+  join
+  grant_wait_accept(tag_next);
+  check(gm_accept_cycle - grant_config_write_cycle == -1 && grant_config_write_addr == ADDR_GAP,
+        $sformatf("%s: stimulus: record accepted %0d cycles after the GAP write", what,
+                  gm_accept_cycle - grant_config_write_cycle));
+
+  grant_wait_time(end_ahead);
+  fall_before = gm_tx_fall_cycle;
+  grant_wait_time(end_ahead + 32'(space / 2));
+  grant_status_check();
+  grant_wait_time(start_next - 32'(grant_guard() + grant_warmup()));
+  if (bridged)
+    check(gm_tx_fall_cycle == fall_before, $sformatf("%s: TX request fell in a gap of %0d cycles, GAP now %0d", what,
+                                                     space, new_gap));
+  else
+    check(gm_tx_fall_cycle > fall_before, $sformatf("%s: TX request held over a gap of %0d cycles, GAP now %0d", what,
+                                                    space, new_gap));
+  grant_expect_outcome(tag_ahead, GM_SERVED, {what, ": burst ahead"});
+  grant_expect_outcome(tag_next, GM_SERVED, {what, ": record taken with the write"});
+  grant_drain();
+  grant_wait_tx(1'b0, 40_000, {what, ": transmitter off again"});
+endtask
+
+task automatic test_grant_gap_write();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40), .gap(2000));
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_gap_write_round(2000, 6000, "GAP raised");
+  grant_gap_write_round(6000, 2000, "GAP lowered");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A record accepted in the cycle the operational state is lost. The loss is a
+// remote wake and the record is queued as any other: in doze it is served,
+// and in asleep its start comes before receiver sync is back.
+
+task automatic grant_os_lost_meeting(input int lead, input string what, output logic [TAG_W-1:0] tag);
+  logic [31:0] remote_before;
+  logic [31:0] remote_after;
+  logic [31:0] cause;
+  longint event_cycle;
+  psm_state_e state_before;
+  counter_read(CNT_WAKE_REMOTE, remote_before);
+  state_before = state;
+  tag = grant_new_tag();
+  @(negedge clk);
+  u_olt.send(OLT_OS_LOST);
+  grant_send(local_time + 32'd1 + 32'(lead), 17'd500, 1'b0, tag);
+  @(posedge clk iff olt_valid === 1'b1);
+  event_cycle = cyc - 1;
+  grant_wait_accept(tag);
+  check(gm_accept_cycle == event_cycle, $sformatf("%s: stimulus: record accepted %0d cycles after the loss", what,
+                                                  gm_accept_cycle - event_cycle));
+  wait_cycles(8);
+  check(state_before == ST_DOZE || state_before == ST_ASLEEP, {what, ": stimulus: low-power state before the loss"});
+  check(gm_entered[ST_ACTIVE_HELD] > event_cycle && gm_entered[ST_ACTIVE_HELD] <= event_cycle + 4,
+        $sformatf("%s: active-held %0d cycles after the loss", what, gm_entered[ST_ACTIVE_HELD] - event_cycle));
+  counter_read(CNT_WAKE_REMOTE, remote_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(remote_after - remote_before == 1, $sformatf("%s: %0d remote wakes counted", what, remote_after - remote_before));
+  check(cause[2:0] == CAUSE_REMOTE, $sformatf("%s: CAUSE %0d after the loss", what, cause[2:0]));
+  check(rbl_psm_grant_model_lead(gm, int'(tag)) == lead, {what, ": stimulus: lead at acceptance"});
+endtask
+
+task automatic test_grant_os_lost();
+  logic [TAG_W-1:0] tag;
+  logic [TIME_W-1:0] start;
+  logic [TIME_W-1:0] next_frame;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+
+  // doze with the transmitter off
+  grant_enter(0, ST_DOZE);
+  grant_wait_tx(1'b0, 40_000, "doze");
+  grant_os_lost_meeting(grant_warmup() + grant_guard() + 2000, "doze", tag);
+  grant_expect_outcome(tag, GM_SERVED, "doze: record accepted with the loss");
+  grant_drain();
+  olt_allow(3'b111);
+
+  // asleep, a few thousand cycles after a frame start: sync needs the next one
+  grant_wait_lock();
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, "active-free before cyclic sleep");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep");
+  next_frame = grant_frame_time;
+  while (signed'(next_frame - local_time) < 0) next_frame += 32'(FRAME_CYCLES);
+  grant_wait_time(next_frame + 32'd100);
+  check(state == ST_ASLEEP, "stimulus: still asleep at the frame start");
+  grant_os_lost_meeting(grant_warmup() + grant_guard() + 2000, "asleep", tag);
+  start = grant_start_of(tag);
+  grant_wait_time(start);
+  check(rx_sync !== 1'b1, "stimulus: receiver sync still low at the start");
+  grant_expect_start_miss(tag, start, MISS_SYNC, "asleep: record accepted with the loss");
+  olt_allow(3'b111);
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1336,6 +1935,13 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_tx_reversal": test_grant_tx_reversal();
     "grant_tx_ready_reversal": test_grant_tx_ready_reversal();
     "grant_time_wrap": test_grant_time_wrap();
+    "grant_miss_late": test_grant_miss_late();
+    "grant_miss_state": test_grant_miss_state();
+    "grant_config_write": test_grant_config_write();
+    "grant_full_head": test_grant_full_head();
+    "grant_forced_entry": test_grant_forced_entry();
+    "grant_gap_write": test_grant_gap_write();
+    "grant_os_lost": test_grant_os_lost();
     default: known = 1'b0;
   endcase
 endtask
