@@ -185,15 +185,21 @@ Coverage
 ``make coverage`` runs the regression list in Verilator with line, branch and
 user coverage, merges the data of every run over the three builds, the wrap
 build and the unit benches, and counts lines and branches of ``rtl/`` only.
-The goal is 90 % of the lines and 90 % of the branches. A few runs are left
-out because they cannot finish in the coverage build, each with its reason in
-``dv/coverage/skip.list``. Lines that no simulation can execute (a function
-evaluated only at elaboration, say) are listed with their reason in
-``dv/coverage/exclusions.txt``, which is the only place for exclusions. A hole
-is closed with a test, not an exclusion. A cover point that is not hit fails
-``make coverage`` unless the same file lists it with its reason.
+The goal is 90 % of the lines and 90 % of the branches. Every run of the list
+is measured. A run may be left out only with its measured reason in
+``dv/coverage/skip.list``, which lists none at present. The runner starts the
+longest runs first, from the seconds in ``dv/coverage/run_times.txt``, so that
+the last minutes are not spent waiting on one sleep run. Each coverage run
+writes a fresh table of that kind to ``build/coverage/run_times.txt``. Lines
+that no simulation can execute (a function evaluated only at elaboration, say)
+are listed with their reason in ``dv/coverage/exclusions.txt``, which is the
+only place for exclusions. A hole is closed with a test, not an exclusion. A
+cover point that is not hit fails ``make coverage`` unless the same file lists
+it with its reason.
 
 The report prints the figures per file and in total and each cover point's
 hit count, and ``build/coverage/holes.txt`` lists the lines and branches
-missed. Every run of ``make coverage`` also starts from random register
-values, as the random-start share of ``make test`` does (``dv/tests/cases/random_init.list``).
+missed. ``build/coverage/cover_runs.txt`` names the runs that hit each cover
+point, read from the data each run writes. Every run of ``make coverage`` also
+starts from random register values, as the random-start share of
+``make test`` does (``dv/tests/cases/random_init.list``).
