@@ -65,10 +65,11 @@ def read_times(path):
     times = {}
     if path and os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].split()
-                if len(line) >= 2:
-                    times[line[0]] = float(line[1])
+            names = [line.split("#", 1)[0].split() for line in handle]
+        names = [fields for fields in names if fields]
+        # A line without seconds only ranks its run, above every timed line
+        for rank, fields in enumerate(names):
+            times[fields[0]] = float(fields[1]) if len(fields) > 1 else 1.0e6 - rank
     return times
 
 
@@ -235,7 +236,8 @@ def main():
         return times.get(name, times.get(f"{build}.{test}", default_seconds))
 
     # A run missing from the table is taken as short
-    default_seconds = min(times.values()) if times else 0.0
+    timed = [seconds for seconds in times.values() if seconds < 1.0e5]
+    default_seconds = min(timed) if timed else 0.0
 
     def report(name, ok, reason, elapsed, metrics):
         nonlocal known_failures
