@@ -334,6 +334,10 @@ bind rbl_psm rbl_psm_cover #(
 ) u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
+    .i_sleep_rst_n (i_sleep_rst_n),
+    .i_psel        (i_psel),
+    .i_olt_valid   (i_olt_valid),
+    .o_req_valid   (o_req_valid),
     .i_grant_valid (i_grant_valid),
     .o_grant_ready (o_grant_ready),
     .o_miss_valid  (o_miss_valid),
