@@ -183,8 +183,8 @@ The release order at power-up is read from the main cycles in which each reset
 is first seen released. Releases up to two main cycles apart count as
 together, and any wider gap counts as main first or sleep first. The together
 stimulus releases the sleep reset 1 ps after the main edge that releases the
-main reset, and Verilator can show that main release one cycle early, so the
-window is two cycles and not one. Sleep first releases the main reset about
+main reset, so the two can land in neighbouring cycles, depending on how a
+simulator orders that edge's nonblocking update. Sleep first releases the main reset about
 15 cycles after the sleep reset, inside the same sleep-clock cycle, which is
 why the window is counted in main cycles. A sleep reset counts as under
 traffic when it is asserted while the main side runs and a port carries

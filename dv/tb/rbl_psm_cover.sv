@@ -296,8 +296,8 @@ module rbl_psm_cover
   // Release order, from the main cycles in which each reset is first seen
   // released. Releases up to POWERUP_TOGETHER_CYCLES apart count as together.
   // The together stimulus releases the sleep reset 1 ps after the main edge
-  // that releases the main reset, and the open simulator can show that main
-  // release one cycle early.
+  // that releases the main reset, so the two can land in neighbouring cycles
+  // depending on how a simulator orders that edge's nonblocking update.
   localparam int POWERUP_TOGETHER_CYCLES = 2;
 
   logic main_up_r = 1'b0;
