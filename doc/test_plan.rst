@@ -179,21 +179,40 @@ strobe and ``T_AWARE``, by the timer rules of the specification (Engine
 details). A timeout and a dropped acknowledgment are told apart by whether the
 synchronized acknowledgment had been high since the request rose.
 
+The release order at power-up is read from the main cycles in which each reset
+is first seen released. Releases up to two main cycles apart count as
+together, and any wider gap counts as main first or sleep first. The together
+stimulus releases the sleep reset 1 ps after the main edge that releases the
+main reset, so the two can land in neighbouring cycles, depending on how a
+simulator orders that edge's nonblocking update. Sleep first releases the main reset about
+15 cycles after the sleep reset, inside the same sleep-clock cycle, which is
+why the window is counted in main cycles. A sleep reset counts as under
+traffic when it is asserted while the main side runs and a port carries
+traffic (an APB transfer, an OLT event, a request, a grant or a miss report)
+in any cycle of it. The sleep reset held from power-up in the main-first order
+does not count.
+
 Coverage
 --------
 
 ``make coverage`` runs the regression list in Verilator with line, branch and
 user coverage, merges the data of every run over the three builds, the wrap
 build and the unit benches, and counts lines and branches of ``rtl/`` only.
-The goal is 90 % of the lines and 90 % of the branches. A few runs are left
-out because they cannot finish in the coverage build, each with its reason in
-``dv/coverage/skip.list``. Lines that no simulation can execute (a function
-evaluated only at elaboration, say) are listed with their reason in
-``dv/coverage/exclusions.txt``, which is the only place for exclusions. A hole
-is closed with a test, not an exclusion. A cover point that is not hit fails
-``make coverage`` unless the same file lists it with its reason.
+The goal is 90 % of the lines and 90 % of the branches. Every run of the list
+is measured. A run may be left out only with its measured reason in
+``dv/coverage/skip.list``, which lists none at present. The runner starts the
+longest runs first, from the seconds in ``dv/coverage/run_times.txt``, so that
+the last minutes are not spent waiting on one sleep run. Each coverage run
+writes a fresh table of that kind to ``build/coverage/run_times.txt``. Lines
+that no simulation can execute (a function evaluated only at elaboration, say)
+are listed with their reason in ``dv/coverage/exclusions.txt``, which is the
+only place for exclusions. A hole is closed with a test, not an exclusion. A
+cover point that is not hit fails ``make coverage`` unless the same file lists
+it with its reason.
 
 The report prints the figures per file and in total and each cover point's
 hit count, and ``build/coverage/holes.txt`` lists the lines and branches
-missed. Every run of ``make coverage`` also starts from random register
-values, as the random-start share of ``make test`` does (``dv/tests/cases/random_init.list``).
+missed. ``build/coverage/cover_runs.txt`` names the runs that hit each cover
+point, read from the data each run writes. Every run of ``make coverage`` also
+starts from random register values, as the random-start share of
+``make test`` does (``dv/tests/cases/random_init.list``).
