@@ -1918,6 +1918,167 @@ task automatic test_grant_os_lost();
 endtask
 
 // ---------------------------------------------------------------------------
+// Receiver sync lost in the decision cycle. The record is decided at start
+// minus 1 from the registered sync, which is one cycle behind the port.
+
+logic [TIME_W-1:0] grant_sync_fall_time = '0;
+logic grant_sync_was_high = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && rx_sync !== 1'b1 && grant_sync_was_high) grant_sync_fall_time = local_time;
+  grant_sync_was_high = rx_sync === 1'b1;
+end
+
+// Drop sync at the port from local time start - port_low_before onwards
+task automatic grant_sync_decision_round(input int port_low_before, input int outcome, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  tag = grant_new_tag();
+  grant_send_lead(grant_warmup() + grant_guard() + 2000, 500, tag);
+  grant_wait_accept(tag);
+  start = grant_start_of(tag);
+  grant_wait_time(start - 32'(port_low_before + 1));
+  check(rx_sync === 1'b1 && grant_tx_up() == GRANT_TX_MASK, {what, ": stimulus: sync and transmitter up"});
+  u_framer.force_loss = 1'b1;
+
+  grant_wait_time(start);
+  check(grant_sync_fall_time == start - 32'(port_low_before),
+        $sformatf("%s: stimulus: sync low at the port %0d cycles before the start", what,
+                  signed'(start - grant_sync_fall_time)));
+  if (outcome == GM_SERVED) begin
+    grant_expect_outcome(tag, GM_SERVED, what);
+    check(!grant_miss_reason_seen.exists(int'(tag)), {what, ": miss report for a record decided with sync"});
+  end else begin
+    grant_expect_start_miss(tag, start, outcome, what);
+  end
+  u_framer.force_loss = 1'b0;
+  grant_drain();
+  if (outcome != GM_SERVED) grant_expect_miss_count(counter, reports, 1, what);
+  wait_sync(400_000);
+  grant_wait_tx(1'b1, 100_000, {what, ": transmitter back with sync"});
+endtask
+
+task automatic test_grant_sync_decision();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_sync_decision_round(2, MISS_SYNC, "sync low at the port from start - 2");
+  grant_sync_decision_round(1, GM_SERVED, "sync low at the port from start - 1");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Two records with the same start, the first of size 0. The second is decided
+// in its own start cycle, so its outcome lands one cycle after the start.
+
+task automatic grant_same_start_round(input bit sync_lost, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] empty_tag;
+  logic [TAG_W-1:0] second_tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  @(negedge clk);
+  start = local_time + 32'(grant_warmup() + grant_guard() + 4000);
+  empty_tag = grant_new_tag();
+  second_tag = grant_new_tag();
+  grant_send(start, 17'd0, 1'b0, empty_tag);
+  grant_send(start, 17'd500, 1'b0, second_tag);
+  grant_wait_accept(second_tag);
+  if (sync_lost) begin
+    grant_wait_time(start - 32'd600);
+    u_framer.force_loss = 1'b1;
+  end
+
+  grant_wait_time(start + 32'd2);
+  if (sync_lost) begin
+    grant_expect_start_miss(empty_tag, start, MISS_SYNC, {what, ": record of size 0"});
+    grant_expect_start_miss(second_tag, start + 32'd1, MISS_SYNC, {what, ": record behind it"});
+    u_framer.force_loss = 1'b0;
+    grant_drain();
+    grant_expect_miss_count(counter, reports, 2, what);
+    wait_sync(400_000);
+    grant_wait_tx(1'b1, 100_000, {what, ": transmitter back with sync"});
+  end else begin
+    grant_expect_outcome(empty_tag, GM_SERVED, {what, ": record of size 0"});
+    grant_expect_outcome(second_tag, GM_SERVED, {what, ": record behind it"});
+    grant_drain();
+    check(!grant_miss_reason_seen.exists(int'(empty_tag)) && !grant_miss_reason_seen.exists(int'(second_tag)),
+          {what, ": miss report for a served record"});
+  end
+endtask
+
+task automatic test_grant_same_start();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_same_start_round(1'b0, "same start, sync present");
+  grant_same_start_round(1'b1, "same start, sync lost before it");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Main reset with a full queue and an acceptance miss waiting to be reported
+
+task automatic test_grant_reset_queued();
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] old_tags[$];
+  logic [TAG_W-1:0] new_tags[$];
+  logic [TAG_W-1:0] past_tag;
+  longint first_offer;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+
+  // a full queue whose last record is already past
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 20_000);
+  grant_fill(GRANT_DEPTH - 1, first_start, 600, old_tags);
+  past_tag = grant_new_tag();
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, past_tag);
+  old_tags.push_back(past_tag);
+
+  // The reset is sampled one cycle after the acceptance, so the report due
+  // two cycles after it never leaves.
+  @(posedge clk iff grant_valid === 1'b1 && grant_ready === 1'b1 && grant_tag == past_tag);
+  rst_n <= 1'b0;
+  repeat (6) begin
+    @(negedge clk);
+    check(grant_ready === 1'b0, "ready high during the main reset");
+  end
+  @(posedge clk);
+  rst_n <= 1'b1;
+  configure(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_configure(64, 2000);
+  olt_allow(3'b111);
+  grant_full_power();
+
+  // the queue takes GRANT_DEPTH new records one a cycle
+  @(negedge clk);
+  check(grant_ready === 1'b1, "queue not open after the main reset");
+  first_offer = cyc;
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  for (int i = 0; i < GRANT_DEPTH; i++) begin
+    new_tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(600 * i), 17'd200, 1'b0, new_tags[i]);
+  end
+  grant_wait_accept(new_tags[GRANT_DEPTH-1]);
+  check(gm_accept_cycle - first_offer <= GRANT_DEPTH + 2,
+        $sformatf("%0d new records took %0d cycles after the reset", GRANT_DEPTH, gm_accept_cycle - first_offer));
+
+  foreach (new_tags[i]) grant_expect_outcome(new_tags[i], GM_SERVED, "record queued after the reset");
+  foreach (old_tags[i]) begin
+    if (grant_miss_reason_seen.exists(int'(old_tags[i])))
+      tb_fail($sformatf("record 0x%04h queued before the reset was reported", old_tags[i]));
+  end
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1942,6 +2103,9 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_forced_entry": test_grant_forced_entry();
     "grant_gap_write": test_grant_gap_write();
     "grant_os_lost": test_grant_os_lost();
+    "grant_sync_decision": test_grant_sync_decision();
+    "grant_same_start": test_grant_same_start();
+    "grant_reset_queued": test_grant_reset_queued();
     default: known = 1'b0;
   endcase
 endtask
