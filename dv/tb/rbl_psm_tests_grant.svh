@@ -1593,7 +1593,7 @@ task automatic test_grant_config_write();
     grant_write_with_record(ADDR_GUARD, guard + 5000, offsets[i], lead, tag, what);
     turn_on = gm_accept_cycle + lead - taken - rule;
     grant_limit(lead, {what, ": TX request at the turn-on"});
-    wait (gm_tx_rise_cycle != rise_before);
+    while (gm_tx_rise_cycle == rise_before) @(gm_tx_rise_cycle);
     grant_unlimit();
     grant_check_later(gm_tx_rise_cycle >= turn_on && gm_tx_rise_cycle <= turn_on + GRANT_FIXED_LATENCY,
                       $sformatf("%s: TX request rose %0d cycles after the turn-on for a guard of %0d", what,
@@ -2079,6 +2079,124 @@ task automatic test_grant_reset_queued();
 endtask
 
 // ---------------------------------------------------------------------------
+// A record accepted in the cycle the engine would enter asleep. The armed
+// flag is not visible at the ports, so a first round measures where entry
+// falls: the number of sleep-clock edges after the frame sync that ends the
+// aware timer, and the cycles from the last edge to entry. In simulation both
+// are fixed for a given mode, so later rounds aim an acceptance at the entry
+// cycle (confirming the measurement) and at the cycle before it.
+
+longint grant_sleep_edge_cycle = -1;
+int grant_sleep_edges = 0;
+
+always @(posedge sleep_clk) begin
+  grant_sleep_edge_cycle = cyc;
+  grant_sleep_edges++;
+end
+
+task automatic grant_arm_wait_aware(output longint aware_cycle);
+  wait_state(ST_SLEEP_AWARE, 16 * FRAME_CYCLES, "sleep-aware");
+  @(negedge clk);
+  aware_cycle = gm_entered[ST_SLEEP_AWARE];
+endtask
+
+task automatic grant_arm_measure(output int frames, output int edges, output longint delta);
+  longint aware_cycle;
+  int frame_count = 0;
+  int edge_count = 0;
+  int edges_seen;
+  grant_arm_wait_aware(aware_cycle);
+  edges_seen = grant_sleep_edges;
+  while (state == ST_SLEEP_AWARE) begin
+    @(negedge clk);
+    if (frame_sync === 1'b1) begin
+      frame_count++;
+      edge_count = 0;
+    end
+    if (grant_sleep_edges != edges_seen) begin
+      edge_count++;
+      edges_seen = grant_sleep_edges;
+    end
+  end
+  check(state == ST_ASLEEP, $sformatf("left sleep-aware for %s", state.name()));
+  frames = frame_count;
+  edges = edge_count;
+  delta = cyc - grant_sleep_edge_cycle;
+endtask
+
+// Aim an acceptance at the cycle entry - before_entry of this round
+task automatic grant_arm_aim(input int frames, input int edges, input longint delta, input int before_entry,
+                             output logic [TAG_W-1:0] tag, output longint entry_due);
+  longint aware_cycle;
+  longint target;
+  int frame_count = 0;
+  int edge_count = 0;
+  int edges_seen;
+  grant_arm_wait_aware(aware_cycle);
+  edges_seen = grant_sleep_edges;
+  while (frame_count < frames || edge_count < edges) begin
+    @(negedge clk);
+    check(state == ST_SLEEP_AWARE, {"stimulus: left sleep-aware before the aimed cycle, in ", state.name()});
+    if (frame_sync === 1'b1) begin
+      frame_count++;
+      edge_count = 0;
+    end
+    if (grant_sleep_edges != edges_seen) begin
+      if (frame_count == frames) edge_count++;
+      edges_seen = grant_sleep_edges;
+    end
+  end
+  entry_due = grant_sleep_edge_cycle + delta;
+  target = entry_due - before_entry;
+  check(target - 1 >= cyc, "stimulus: aimed acceptance already past");
+  while (cyc < target - 1) @(negedge clk);
+  tag = grant_new_tag();
+  grant_send(local_time + 32'd1 + 32'(grant_warmup() + grant_guard() + 2000), 17'd500, 1'b0, tag);
+  grant_wait_accept(tag);
+  check(gm_accept_cycle == target, $sformatf("stimulus: record accepted %0d cycles from the aimed cycle",
+                                             gm_accept_cycle - target));
+endtask
+
+task automatic test_grant_arm_accept();
+  int frames;
+  int edges;
+  longint delta;
+  logic [TAG_W-1:0] tag;
+  longint entry_due;
+  longint end_cycle;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, "active-free before cyclic sleep");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+
+  // first pass through sleep-aware and asleep sets the aim
+  grant_arm_measure(frames, edges, delta);
+  check(edges >= 1 && delta >= 3, $sformatf("stimulus: entry %0d cycles after sleep-clock edge %0d", delta, edges));
+  metric("entry_after_sleep_edge", $sformatf("%0d", delta));
+
+  // accepted in the entry cycle: entry happens and the record meets asleep
+  grant_arm_aim(frames, edges, delta, 0, tag, entry_due);
+  check(gm_entered[ST_ASLEEP] == entry_due,
+        $sformatf("stimulus: asleep entered %0d cycles from the measured cycle", gm_entered[ST_ASLEEP] - entry_due));
+  grant_expect_start_miss(tag, grant_start_of(tag), MISS_STATE, "record accepted in the cycle asleep is entered");
+
+  // accepted one cycle earlier: the hold covers the acceptance cycle and the arm is given up
+  grant_arm_aim(frames, edges, delta, 1, tag, entry_due);
+  end_cycle = gm_accept_cycle + grant_warmup() + grant_guard() + 2000 + 500;
+  @(negedge clk);
+  check(state == ST_SLEEP_AWARE, $sformatf("%s entered with a record accepted in the deciding cycle", state.name()));
+  grant_expect_outcome(tag, GM_SERVED, "record accepted in the cycle before entry");
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep after the record");
+  @(negedge clk);
+  check(gm_entered[ST_ASLEEP] > end_cycle, $sformatf("asleep entered %0d cycles before the record ended",
+                                                     end_cycle - gm_entered[ST_ASLEEP]));
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -2106,6 +2224,7 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_sync_decision": test_grant_sync_decision();
     "grant_same_start": test_grant_same_start();
     "grant_reset_queued": test_grant_reset_queued();
+    "grant_arm_accept": test_grant_arm_accept();
     default: known = 1'b0;
   endcase
 endtask
