@@ -2126,7 +2126,7 @@ endtask
 
 // Aim an acceptance at the cycle entry - before_entry of this round
 task automatic grant_arm_aim(input int frames, input int edges, input longint delta, input int before_entry,
-                             output logic [TAG_W-1:0] tag, output longint entry_due);
+                             input bit forced, output logic [TAG_W-1:0] tag, output longint entry_due);
   longint aware_cycle;
   longint target;
   int frame_count = 0;
@@ -2151,7 +2151,7 @@ task automatic grant_arm_aim(input int frames, input int edges, input longint de
   check(target - 1 >= cyc, "stimulus: aimed acceptance already past");
   while (cyc < target - 1) @(negedge clk);
   tag = grant_new_tag();
-  grant_send(local_time + 32'd1 + 32'(grant_warmup() + grant_guard() + 2000), 17'd500, 1'b0, tag);
+  grant_send(local_time + 32'd1 + 32'(grant_warmup() + grant_guard() + 2000), 17'd500, forced, tag);
   grant_wait_accept(tag);
   check(gm_accept_cycle == target, $sformatf("stimulus: record accepted %0d cycles from the aimed cycle",
                                              gm_accept_cycle - target));
@@ -2177,13 +2177,13 @@ task automatic test_grant_arm_accept();
   metric("entry_after_sleep_edge", $sformatf("%0d", delta));
 
   // accepted in the entry cycle: entry happens and the record meets asleep
-  grant_arm_aim(frames, edges, delta, 0, tag, entry_due);
+  grant_arm_aim(frames, edges, delta, 0, 1'b0, tag, entry_due);
   check(gm_entered[ST_ASLEEP] == entry_due,
         $sformatf("stimulus: asleep entered %0d cycles from the measured cycle", gm_entered[ST_ASLEEP] - entry_due));
   grant_expect_start_miss(tag, grant_start_of(tag), MISS_STATE, "record accepted in the cycle asleep is entered");
 
   // accepted one cycle earlier: the hold covers the acceptance cycle and the arm is given up
-  grant_arm_aim(frames, edges, delta, 1, tag, entry_due);
+  grant_arm_aim(frames, edges, delta, 1, 1'b0, tag, entry_due);
   end_cycle = gm_accept_cycle + grant_warmup() + grant_guard() + 2000 + 500;
   @(negedge clk);
   check(state == ST_SLEEP_AWARE, $sformatf("%s entered with a record accepted in the deciding cycle", state.name()));
@@ -2192,6 +2192,66 @@ task automatic test_grant_arm_accept();
   @(negedge clk);
   check(gm_entered[ST_ASLEEP] > end_cycle, $sformatf("asleep entered %0d cycles before the record ended",
                                                      end_cycle - gm_entered[ST_ASLEEP]));
+  grant_full_power();
+  grant_finish();
+endtask
+
+// A forced-wake record aimed at asleep entry. A flag at the port in cycle X
+// shows active-held in X + 2. Accepted in the entry cycle E, the entry happens
+// and the wake follows in E + 2. Accepted in E - 1, the record's hold blocks
+// the entry, so the engine wakes from sleep-aware in E + 1.
+task automatic grant_forced_asleep_round(input int before_entry, input string what);
+  int frames;
+  int edges;
+  longint delta;
+  logic [TAG_W-1:0] tag;
+  longint entry_due;
+  longint asleep_before;
+  logic [31:0] forced_before;
+  logic [31:0] entries_before;
+  logic [31:0] forced_after;
+  logic [31:0] entries_after;
+  logic [31:0] cause;
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, {what, ": active-free before cyclic sleep"});
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 16 * FRAME_CYCLES, {what, ": first entry"});
+  grant_arm_measure(frames, edges, delta);
+  check(edges >= 1 && delta >= 3, $sformatf("%s: stimulus: entry %0d cycles after sleep-clock edge %0d", what,
+                                            delta, edges));
+  counter_read(CNT_WAKE_FORCED, forced_before);
+  counter_read(CNT_ENTRY_CYCLIC, entries_before);
+  asleep_before = gm_entered[ST_ASLEEP];
+
+  grant_arm_aim(frames, edges, delta, before_entry, 1'b1, tag, entry_due);
+  wait_state(ST_ACTIVE_HELD, 16, {what, ": forced wake"});
+  @(negedge clk);
+  counter_read(CNT_WAKE_FORCED, forced_after);
+  counter_read(CNT_ENTRY_CYCLIC, entries_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(forced_after - forced_before == 1, $sformatf("%s: %0d forced wakes counted", what, forced_after - forced_before));
+  check(cause[2:0] == CAUSE_FORCED, $sformatf("%s: CAUSE %0d after a forced wake", what, cause[2:0]));
+  if (before_entry == 0) begin
+    check(gm_entered[ST_ASLEEP] == entry_due && gm_entered[ST_ACTIVE_HELD] == entry_due + 2,
+          $sformatf("%s: asleep at %0d and active-held at %0d, entry due at %0d", what, gm_entered[ST_ASLEEP],
+                    gm_entered[ST_ACTIVE_HELD], entry_due));
+    check(entries_after - entries_before == 1, {what, ": entry to asleep not counted before the wake"});
+  end else begin
+    check(gm_entered[ST_ASLEEP] == asleep_before,
+          $sformatf("%s: asleep entered at %0d with a forced record accepted before it", what, gm_entered[ST_ASLEEP]));
+    check(gm_entered[ST_ACTIVE_HELD] == entry_due - before_entry + 2,
+          $sformatf("%s: active-held %0d cycles after the acceptance, not 2", what,
+                    gm_entered[ST_ACTIVE_HELD] - (entry_due - before_entry)));
+    check(entries_after == entries_before, {what, ": entry to asleep counted although the record blocked it"});
+  end
+endtask
+
+task automatic test_grant_forced_asleep();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_forced_asleep_round(0, "forced record accepted in the asleep entry cycle");
+  grant_forced_asleep_round(1, "forced record accepted one cycle before asleep entry");
   grant_full_power();
   grant_finish();
 endtask
@@ -2225,6 +2285,7 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_same_start": test_grant_same_start();
     "grant_reset_queued": test_grant_reset_queued();
     "grant_arm_accept": test_grant_arm_accept();
+    "grant_forced_asleep": test_grant_forced_asleep();
     default: known = 1'b0;
   endcase
 endtask
