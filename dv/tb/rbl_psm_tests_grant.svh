@@ -2094,18 +2094,16 @@ always @(posedge sleep_clk) begin
   grant_sleep_edges++;
 end
 
-task automatic grant_arm_wait_aware(output longint aware_cycle);
+task automatic grant_arm_wait_aware();
   wait_state(ST_SLEEP_AWARE, 16 * FRAME_CYCLES, "sleep-aware");
   @(negedge clk);
-  aware_cycle = gm_entered[ST_SLEEP_AWARE];
 endtask
 
 task automatic grant_arm_measure(output int frames, output int edges, output longint delta);
-  longint aware_cycle;
   int frame_count = 0;
   int edge_count = 0;
   int edges_seen;
-  grant_arm_wait_aware(aware_cycle);
+  grant_arm_wait_aware();
   edges_seen = grant_sleep_edges;
   while (state == ST_SLEEP_AWARE) begin
     @(negedge clk);
@@ -2127,12 +2125,11 @@ endtask
 // Aim an acceptance at the cycle entry - before_entry of this round
 task automatic grant_arm_aim(input int frames, input int edges, input longint delta, input int before_entry,
                              input bit forced, output logic [TAG_W-1:0] tag, output longint entry_due);
-  longint aware_cycle;
   longint target;
   int frame_count = 0;
   int edge_count = 0;
   int edges_seen;
-  grant_arm_wait_aware(aware_cycle);
+  grant_arm_wait_aware();
   edges_seen = grant_sleep_edges;
   while (frame_count < frames || edge_count < edges) begin
     @(negedge clk);
