@@ -1593,7 +1593,7 @@ task automatic test_grant_config_write();
     grant_write_with_record(ADDR_GUARD, guard + 5000, offsets[i], lead, tag, what);
     turn_on = gm_accept_cycle + lead - taken - rule;
     grant_limit(lead, {what, ": TX request at the turn-on"});
-    wait (gm_tx_rise_cycle != rise_before);
+    while (gm_tx_rise_cycle == rise_before) @(gm_tx_rise_cycle);
     grant_unlimit();
     grant_check_later(gm_tx_rise_cycle >= turn_on && gm_tx_rise_cycle <= turn_on + GRANT_FIXED_LATENCY,
                       $sformatf("%s: TX request rose %0d cycles after the turn-on for a guard of %0d", what,
@@ -1918,6 +1918,342 @@ task automatic test_grant_os_lost();
 endtask
 
 // ---------------------------------------------------------------------------
+// Receiver sync lost in the decision cycle. The record is decided at start
+// minus 1 from the registered sync, which is one cycle behind the port.
+
+logic [TIME_W-1:0] grant_sync_fall_time = '0;
+logic grant_sync_was_high = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && rx_sync !== 1'b1 && grant_sync_was_high) grant_sync_fall_time = local_time;
+  grant_sync_was_high = rx_sync === 1'b1;
+end
+
+// Drop sync at the port from local time start - port_low_before onwards
+task automatic grant_sync_decision_round(input int port_low_before, input int outcome, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  tag = grant_new_tag();
+  grant_send_lead(grant_warmup() + grant_guard() + 2000, 500, tag);
+  grant_wait_accept(tag);
+  start = grant_start_of(tag);
+  grant_wait_time(start - 32'(port_low_before + 1));
+  check(rx_sync === 1'b1 && grant_tx_up() == GRANT_TX_MASK, {what, ": stimulus: sync and transmitter up"});
+  u_framer.force_loss = 1'b1;
+
+  grant_wait_time(start);
+  check(grant_sync_fall_time == start - 32'(port_low_before),
+        $sformatf("%s: stimulus: sync low at the port %0d cycles before the start", what,
+                  signed'(start - grant_sync_fall_time)));
+  if (outcome == GM_SERVED) begin
+    grant_expect_outcome(tag, GM_SERVED, what);
+    check(!grant_miss_reason_seen.exists(int'(tag)), {what, ": miss report for a record decided with sync"});
+  end else begin
+    grant_expect_start_miss(tag, start, outcome, what);
+  end
+  u_framer.force_loss = 1'b0;
+  grant_drain();
+  if (outcome != GM_SERVED) grant_expect_miss_count(counter, reports, 1, what);
+  wait_sync(400_000);
+  grant_wait_tx(1'b1, 100_000, {what, ": transmitter back with sync"});
+endtask
+
+task automatic test_grant_sync_decision();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_sync_decision_round(2, MISS_SYNC, "sync low at the port from start - 2");
+  grant_sync_decision_round(1, GM_SERVED, "sync low at the port from start - 1");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Two records with the same start, the first of size 0. The second is decided
+// in its own start cycle, so its outcome lands one cycle after the start.
+
+task automatic grant_same_start_round(input bit sync_lost, input string what);
+  logic [TIME_W-1:0] start;
+  logic [TAG_W-1:0] empty_tag;
+  logic [TAG_W-1:0] second_tag;
+  int counter;
+  int reports;
+  grant_clear_miss_irq();
+  grant_misses_now(counter, reports);
+
+  @(negedge clk);
+  start = local_time + 32'(grant_warmup() + grant_guard() + 4000);
+  empty_tag = grant_new_tag();
+  second_tag = grant_new_tag();
+  grant_send(start, 17'd0, 1'b0, empty_tag);
+  grant_send(start, 17'd500, 1'b0, second_tag);
+  grant_wait_accept(second_tag);
+  if (sync_lost) begin
+    grant_wait_time(start - 32'd600);
+    u_framer.force_loss = 1'b1;
+  end
+
+  grant_wait_time(start + 32'd2);
+  if (sync_lost) begin
+    grant_expect_start_miss(empty_tag, start, MISS_SYNC, {what, ": record of size 0"});
+    grant_expect_start_miss(second_tag, start + 32'd1, MISS_SYNC, {what, ": record behind it"});
+    u_framer.force_loss = 1'b0;
+    grant_drain();
+    grant_expect_miss_count(counter, reports, 2, what);
+    wait_sync(400_000);
+    grant_wait_tx(1'b1, 100_000, {what, ": transmitter back with sync"});
+  end else begin
+    grant_expect_outcome(empty_tag, GM_SERVED, {what, ": record of size 0"});
+    grant_expect_outcome(second_tag, GM_SERVED, {what, ": record behind it"});
+    grant_drain();
+    check(!grant_miss_reason_seen.exists(int'(empty_tag)) && !grant_miss_reason_seen.exists(int'(second_tag)),
+          {what, ": miss report for a served record"});
+  end
+endtask
+
+task automatic test_grant_same_start();
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+  grant_same_start_round(1'b0, "same start, sync present");
+  grant_same_start_round(1'b1, "same start, sync lost before it");
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// Main reset with a full queue and an acceptance miss waiting to be reported
+
+task automatic test_grant_reset_queued();
+  logic [TIME_W-1:0] first_start;
+  logic [TAG_W-1:0] old_tags[$];
+  logic [TAG_W-1:0] new_tags[$];
+  logic [TAG_W-1:0] past_tag;
+  longint first_offer;
+  grant_bring_up(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_full_power();
+
+  // a full queue whose last record is already past
+  @(negedge clk);
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 20_000);
+  grant_fill(GRANT_DEPTH - 1, first_start, 600, old_tags);
+  past_tag = grant_new_tag();
+  grant_send(local_time - 32'd100, 17'd10, 1'b0, past_tag);
+  old_tags.push_back(past_tag);
+
+  // The reset is sampled one cycle after the acceptance, so the report due
+  // two cycles after it never leaves.
+  @(posedge clk iff grant_valid === 1'b1 && grant_ready === 1'b1 && grant_tag == past_tag);
+  rst_n <= 1'b0;
+  repeat (6) begin
+    @(negedge clk);
+    check(grant_ready === 1'b0, "ready high during the main reset");
+  end
+  @(posedge clk);
+  rst_n <= 1'b1;
+  configure(.t_hold(1), .t_aware(1), .t_lowpower(40));
+  grant_configure(64, 2000);
+  olt_allow(3'b111);
+  grant_full_power();
+
+  // the queue takes GRANT_DEPTH new records one a cycle
+  @(negedge clk);
+  check(grant_ready === 1'b1, "queue not open after the main reset");
+  first_offer = cyc;
+  first_start = local_time + 32'(grant_warmup() + grant_guard() + 3000);
+  for (int i = 0; i < GRANT_DEPTH; i++) begin
+    new_tags.push_back(grant_new_tag());
+    grant_send(first_start + 32'(600 * i), 17'd200, 1'b0, new_tags[i]);
+  end
+  grant_wait_accept(new_tags[GRANT_DEPTH-1]);
+  check(gm_accept_cycle - first_offer <= GRANT_DEPTH + 2,
+        $sformatf("%0d new records took %0d cycles after the reset", GRANT_DEPTH, gm_accept_cycle - first_offer));
+
+  foreach (new_tags[i]) grant_expect_outcome(new_tags[i], GM_SERVED, "record queued after the reset");
+  foreach (old_tags[i]) begin
+    if (grant_miss_reason_seen.exists(int'(old_tags[i])))
+      tb_fail($sformatf("record 0x%04h queued before the reset was reported", old_tags[i]));
+  end
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
+// A record accepted in the cycle the engine would enter asleep. The armed
+// flag is not visible at the ports, so a first round measures where entry
+// falls: the number of sleep-clock edges after the frame sync that ends the
+// aware timer, and the cycles from the last edge to entry. In simulation both
+// are fixed for a given mode, so later rounds aim an acceptance at the entry
+// cycle (confirming the measurement) and at the cycle before it.
+
+longint grant_sleep_edge_cycle = -1;
+int grant_sleep_edges = 0;
+
+always @(posedge sleep_clk) begin
+  grant_sleep_edge_cycle = cyc;
+  grant_sleep_edges++;
+end
+
+task automatic grant_arm_wait_aware();
+  wait_state(ST_SLEEP_AWARE, 16 * FRAME_CYCLES, "sleep-aware");
+  @(negedge clk);
+endtask
+
+task automatic grant_arm_measure(output int frames, output int edges, output longint delta);
+  int frame_count = 0;
+  int edge_count = 0;
+  int edges_seen;
+  grant_arm_wait_aware();
+  edges_seen = grant_sleep_edges;
+  while (state == ST_SLEEP_AWARE) begin
+    @(negedge clk);
+    if (frame_sync === 1'b1) begin
+      frame_count++;
+      edge_count = 0;
+    end
+    if (grant_sleep_edges != edges_seen) begin
+      edge_count++;
+      edges_seen = grant_sleep_edges;
+    end
+  end
+  check(state == ST_ASLEEP, $sformatf("left sleep-aware for %s", state.name()));
+  frames = frame_count;
+  edges = edge_count;
+  delta = cyc - grant_sleep_edge_cycle;
+endtask
+
+// Aim an acceptance at the cycle entry - before_entry of this round
+task automatic grant_arm_aim(input int frames, input int edges, input longint delta, input int before_entry,
+                             input bit forced, output logic [TAG_W-1:0] tag, output longint entry_due);
+  longint target;
+  int frame_count = 0;
+  int edge_count = 0;
+  int edges_seen;
+  grant_arm_wait_aware();
+  edges_seen = grant_sleep_edges;
+  while (frame_count < frames || edge_count < edges) begin
+    @(negedge clk);
+    check(state == ST_SLEEP_AWARE, {"stimulus: left sleep-aware before the aimed cycle, in ", state.name()});
+    if (frame_sync === 1'b1) begin
+      frame_count++;
+      edge_count = 0;
+    end
+    if (grant_sleep_edges != edges_seen) begin
+      if (frame_count == frames) edge_count++;
+      edges_seen = grant_sleep_edges;
+    end
+  end
+  entry_due = grant_sleep_edge_cycle + delta;
+  target = entry_due - before_entry;
+  check(target - 1 >= cyc, "stimulus: aimed acceptance already past");
+  while (cyc < target - 1) @(negedge clk);
+  tag = grant_new_tag();
+  grant_send(local_time + 32'd1 + 32'(grant_warmup() + grant_guard() + 2000), 17'd500, forced, tag);
+  grant_wait_accept(tag);
+  check(gm_accept_cycle == target, $sformatf("stimulus: record accepted %0d cycles from the aimed cycle",
+                                             gm_accept_cycle - target));
+endtask
+
+task automatic test_grant_arm_accept();
+  int frames;
+  int edges;
+  longint delta;
+  logic [TAG_W-1:0] tag;
+  longint entry_due;
+  longint end_cycle;
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, "active-free before cyclic sleep");
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+
+  // first pass through sleep-aware and asleep sets the aim
+  grant_arm_measure(frames, edges, delta);
+  check(edges >= 1 && delta >= 3, $sformatf("stimulus: entry %0d cycles after sleep-clock edge %0d", delta, edges));
+  metric("entry_after_sleep_edge", $sformatf("%0d", delta));
+
+  // accepted in the entry cycle: entry happens and the record meets asleep
+  grant_arm_aim(frames, edges, delta, 0, 1'b0, tag, entry_due);
+  check(gm_entered[ST_ASLEEP] == entry_due,
+        $sformatf("stimulus: asleep entered %0d cycles from the measured cycle", gm_entered[ST_ASLEEP] - entry_due));
+  grant_expect_start_miss(tag, grant_start_of(tag), MISS_STATE, "record accepted in the cycle asleep is entered");
+
+  // accepted one cycle earlier: the hold covers the acceptance cycle and the arm is given up
+  grant_arm_aim(frames, edges, delta, 1, 1'b0, tag, entry_due);
+  end_cycle = gm_accept_cycle + grant_warmup() + grant_guard() + 2000 + 500;
+  @(negedge clk);
+  check(state == ST_SLEEP_AWARE, $sformatf("%s entered with a record accepted in the deciding cycle", state.name()));
+  grant_expect_outcome(tag, GM_SERVED, "record accepted in the cycle before entry");
+  wait_state(ST_ASLEEP, 8 * FRAME_CYCLES, "asleep after the record");
+  @(negedge clk);
+  check(gm_entered[ST_ASLEEP] > end_cycle, $sformatf("asleep entered %0d cycles before the record ended",
+                                                     end_cycle - gm_entered[ST_ASLEEP]));
+  grant_full_power();
+  grant_finish();
+endtask
+
+// A forced-wake record aimed at asleep entry. A flag at the port in cycle X
+// shows active-held in X + 2. Accepted in the entry cycle E, the entry happens
+// and the wake follows in E + 2. Accepted in E - 1, the record's hold blocks
+// the entry, so the engine wakes from sleep-aware in E + 1.
+task automatic grant_forced_asleep_round(input int before_entry, input string what);
+  int frames;
+  int edges;
+  longint delta;
+  logic [TAG_W-1:0] tag;
+  longint entry_due;
+  longint asleep_before;
+  logic [31:0] forced_before;
+  logic [31:0] entries_before;
+  logic [31:0] forced_after;
+  logic [31:0] entries_after;
+  logic [31:0] cause;
+  grant_full_power();
+  wait_state(ST_ACTIVE_FREE, 400_000, {what, ": active-free before cyclic sleep"});
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, 1));
+  wait_state(ST_ASLEEP, 16 * FRAME_CYCLES, {what, ": first entry"});
+  grant_arm_measure(frames, edges, delta);
+  check(edges >= 1 && delta >= 3, $sformatf("%s: stimulus: entry %0d cycles after sleep-clock edge %0d", what,
+                                            delta, edges));
+  counter_read(CNT_WAKE_FORCED, forced_before);
+  counter_read(CNT_ENTRY_CYCLIC, entries_before);
+  asleep_before = gm_entered[ST_ASLEEP];
+
+  grant_arm_aim(frames, edges, delta, before_entry, 1'b1, tag, entry_due);
+  wait_state(ST_ACTIVE_HELD, 16, {what, ": forced wake"});
+  @(negedge clk);
+  counter_read(CNT_WAKE_FORCED, forced_after);
+  counter_read(CNT_ENTRY_CYCLIC, entries_after);
+  reg_read(ADDR_CAUSE, cause);
+  check(forced_after - forced_before == 1, $sformatf("%s: %0d forced wakes counted", what, forced_after - forced_before));
+  check(cause[2:0] == CAUSE_FORCED, $sformatf("%s: CAUSE %0d after a forced wake", what, cause[2:0]));
+  if (before_entry == 0) begin
+    check(gm_entered[ST_ASLEEP] == entry_due && gm_entered[ST_ACTIVE_HELD] == entry_due + 2,
+          $sformatf("%s: asleep at %0d and active-held at %0d, entry due at %0d", what, gm_entered[ST_ASLEEP],
+                    gm_entered[ST_ACTIVE_HELD], entry_due));
+    check(entries_after - entries_before == 1, {what, ": entry to asleep not counted before the wake"});
+  end else begin
+    check(gm_entered[ST_ASLEEP] == asleep_before,
+          $sformatf("%s: asleep entered at %0d with a forced record accepted before it", what, gm_entered[ST_ASLEEP]));
+    check(gm_entered[ST_ACTIVE_HELD] == entry_due - before_entry + 2,
+          $sformatf("%s: active-held %0d cycles after the acceptance, not 2", what,
+                    gm_entered[ST_ACTIVE_HELD] - (entry_due - before_entry)));
+    check(entries_after == entries_before, {what, ": entry to asleep counted although the record blocked it"});
+  end
+endtask
+
+task automatic test_grant_forced_asleep();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(3));
+  grant_sleep_timers();
+  grant_wait_lock();
+  grant_forced_asleep_round(0, "forced record accepted in the asleep entry cycle");
+  grant_forced_asleep_round(1, "forced record accepted one cycle before asleep entry");
+  grant_full_power();
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -1942,6 +2278,11 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_forced_entry": test_grant_forced_entry();
     "grant_gap_write": test_grant_gap_write();
     "grant_os_lost": test_grant_os_lost();
+    "grant_sync_decision": test_grant_sync_decision();
+    "grant_same_start": test_grant_same_start();
+    "grant_reset_queued": test_grant_reset_queued();
+    "grant_arm_accept": test_grant_arm_accept();
+    "grant_forced_asleep": test_grant_forced_asleep();
     default: known = 1'b0;
   endcase
 endtask
