@@ -233,8 +233,10 @@ Findings
      - The arm and snapshot toggles cross in three stages, one more than the
        flags. The specification states what each order of reset release at
        power-up and each domain's reset alone does.
-     - no regression test can show the late resolution, which was forced in a
-       scratch bench. ``ctl_powerup_*``, ``ctl_reset_ports_*``,
+     - ``sleep_crossing_late_flag``, which holds a flag's first synchronizer
+       flop high for one edge after a reset with a toggle in flight. With the
+       old stage count it fails: the engine enters asleep for one cycle on an
+       arm the core never took. ``ctl_powerup_*``, ``ctl_reset_ports_*`` and
        ``sleep_late_osc_start`` cover the stated orders
    * - C9
      - With Verilator's random start state the RAM wrapper's write-address
@@ -262,3 +264,59 @@ Findings
        take registered carries, and synthesis aims at 90% of the period so that
        routing keeps a tenth of it.
      - ``make synth``, ``make pnr``
+   * - C11
+     - The estimator's lock set after a bare 16-frame run inside the lock
+       bound. Below about 45 ppm the phase error never leaves the bound, so the
+       lock set with the ratio still a third of the offset off, and the first
+       200 ms sleep after a reset woke +940.9 and −910.0 cycles off at
+       ±20 ppm (±1,365 at ±30 ppm), against the limit of 622.
+     - high
+     - The lock run resets to 64 updates, the loop's settling time after a
+       50 ppm step, and the specification states it.
+     - ``sleep_after_reset_pos150``, ``_neg150``, ``_pos20``, ``_neg20``,
+       ``_pos3``, ``unit_estimator_*``
+   * - C12
+     - A grant decided in the first cycle of a receiver sync loss was served,
+       because its TX requests were still high and settled, and the
+       transmitter then went down under its burst.
+     - medium
+     - A record is served only with the transmitter acknowledged, transmission
+       allowed and sync present at its decision. Otherwise it is a miss with
+       its reason.
+     - ``grant_sync_decision``
+   * - C13
+     - A WARMUP or GUARD write one cycle before an acceptance gave the record
+       the new lead limit and turn-on time but the old turn-on window, so
+       demand rose at once. The gap window mixed old and new values in the
+       same way.
+     - low
+     - Every check-stage rule takes GUARD and WARMUP from the same cycle, and
+       the interface document states which acceptance sees a write.
+     - ``grant_config_write``, ``grant_gap_write``
+   * - C14
+     - The negotiation hand-over had an empty default arm that no head state
+       reaches, and the forced-wake proof script held a line that selected no
+       assertion.
+     - low
+     - The orphan state takes the default arm, and the line is gone.
+     - proofs ``negotiation`` and ``forced``, ``ctl_neg_*``
+   * - T2
+     - The reference model took a resend at a frame strobe inside its
+       out-of-sync window as unexpected (``ctl_revoke_request`` failed in the
+       open simulator only, on a different random acknowledgment delay), it
+       counted a retry on a strobe in the cycle of the send that starts the
+       interval, and it checked the request port in a main-reset cycle.
+     - low
+     - The model replays its open choices when the request port disagrees,
+       ignores a strobe in the starting cycle as the specification says, and
+       skips the port check in reset.
+     - ``ctl_revoke_request`` (seeds 1 to 5), ``pair_supersede_at_retry``,
+       ``pair_reset_on_port``
+   * - T3
+     - The cover module's bind left four inputs open (the sleep reset, the APB
+       select, the OLT valid and the request valid), so the release-order and
+       reset-under-traffic cover points read random values.
+     - low
+     - The inputs are bound, and the release order is taken from the cycles
+       in which each reset is first seen released.
+     - ``ctl_powerup_*``, ``ctl_reset_ports_sleep`` in ``make coverage``

@@ -416,7 +416,15 @@ Grant queue
    * - A grant accepted in the cycle the engine would enter asleep or
        watch-off
      - The hold covers the acceptance cycle, so the engine does not enter. It
-       enters once the record has been served and nothing is queued.
+       enters once the record has been served and nothing is queued. With E the
+       first cycle ``o_state`` shows asleep, a record accepted in E - 1 blocks
+       the entry, and one accepted in E is too late: the entry stands and the
+       record is missed with reason state at its start.
+   * - A forced-wake grant accepted around the entry to asleep
+     - Accepted in E - 1, it blocks the entry and the engine shows active-held
+       in E + 1. Accepted in E, the entry stands and is counted, and the
+       engine shows active-held in E + 2, the usual two cycles from the flag
+       at the port. The forced wake is counted in both cases.
    * - ``GUARD`` or ``WARMUP`` written around an acceptance
      - A record accepted up to two cycles after the access cycle of the write
        keeps the old values, for its lead, its turn-on time and its demand
