@@ -1276,6 +1276,10 @@ task automatic test_sleep_late_osc_start();
   check(!data[IRQ_OSC_FAULT], "oscillator fault interrupt for a late start");
 endtask
 
+// The crossing tests force flops inside the timebase, so the gate-level
+// testbench leaves them out
+`ifndef RBL_PSM_NETLIST
+
 // ---------------------------------------------------------------------------
 // Crossing reset race: a reset of one domain while a toggle crosses, with the
 // other side's view of the out-of-reset flag resolving a cycle late
@@ -1423,6 +1427,7 @@ task automatic test_sleep_crossing_late_flag();
   check(sleep_intervals == 1, "one interval for one arm after the main reset mid-arm");
   metric("phase_after_main_reset_mid_arm", $sformatf("%.1f", sleep_relock_error));
 endtask
+`endif  // RBL_PSM_NETLIST
 
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
@@ -1448,7 +1453,9 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_time_wrap": test_sleep_time_wrap();
     "sleep_est_time_wrap": test_sleep_est_time_wrap();
     "sleep_late_osc_start": test_sleep_late_osc_start();
+`ifndef RBL_PSM_NETLIST
     "sleep_crossing_late_flag": test_sleep_crossing_late_flag();
+`endif
     "sleep_after_reset_pos20": test_sleep_after_reset(20.0);
     "sleep_after_reset_neg20": test_sleep_after_reset(-20.0);
     "sleep_after_reset_pos3": test_sleep_after_reset(3.0);
