@@ -97,7 +97,7 @@ define GATE_RUNS
 	  > $(GATE_DIR)/$(1)/reset_x.log 2>&1; \
 	  status=$$?; grep '^RESULT' $(GATE_DIR)/$(1)/reset_x.log | sed 's/^/$(1): /'; \
 	  [ $$status = 0 ] && grep -q '^RESULT PASS' $(GATE_DIR)/$(1)/reset_x.log
-	$(call GATE_SIM,$(1)) -F dv/tb/rbl_psm_tb.f $(TB_C_SOURCES) --top rbl_psm_tb \
+	$(call GATE_SIM,$(1)) -F dv/gate/rbl_psm_tb_gate.f $(TB_C_SOURCES) --top rbl_psm_tb \
 	  -GGRANT_DEPTH=16 -GNUM_CLASSES=8 -GNUM_DOMAINS=6 -GFRAC_WIDTH=32 -GBUILD=1 \
 	  --seed $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(GATE_DIR)/$(1)/$(GATE_TEST).log 2>&1; \
 	  status=$$?; grep '^RESULT' $(GATE_DIR)/$(1)/$(GATE_TEST).log | sed 's/^/$(1): /'; \
