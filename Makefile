@@ -11,10 +11,12 @@ include dv/mutants/mutants.mk
 TB_C_SOURCES = $(wildcard dv/model/*.c)
 LINT_WAIVERS = rtl/lint/waivers.vlt
 
-# Open simulator for coverage and as the second simulator
+# Open simulator for coverage and as the second simulator. Its gate
+# optimization took over seven minutes on the top-level testbench, whose tests
+# it inlines into one process, so it is turned off.
 VERILATOR_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ps/1fs -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(abspath $(TB_C_SOURCES)) \
-	-CFLAGS -O1 --top-module {bench} {params} -Mdir {work}/obj -o sim -j 2 $(VERILATOR_EXTRA)
+	-CFLAGS -O1 -fno-gate --top-module {bench} {params} -Mdir {work}/obj -o sim -j 2 $(VERILATOR_EXTRA)
 VERILATOR_RUN = {work}/obj/sim +TEST={test} +SEED={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+2
 
