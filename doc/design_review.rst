@@ -320,3 +320,7 @@ Findings
      - The inputs are bound, and the release order is taken from the cycles
        in which each reset is first seen released.
      - ``ctl_powerup_*``, ``ctl_reset_ports_sleep`` in ``make coverage``
+
+Every test named in the last column ran in ``make test`` on the released RTL
+and passes, and the proofs named there pass in ``make formal``. Tests named
+only as groups (``ctl_*``, ``unit_estimator_*``) ran in full.

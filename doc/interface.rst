@@ -253,6 +253,17 @@ domain, engine or timebase decision in the same cycle, or when one arrives
 while the other is still under way. The tables give the outcome of every such
 pair. Where a row says the order is free, both orders give the same result.
 APB accesses never meet each other, because the bus carries one at a time.
+The rows were read from the RTL and checked against the specification. A test
+checks each row except these, which no test reaches yet: a status read in the
+cycle it changes, a timed wake against a cause in asleep, watch-off or an
+aware state, watch-on expiry against a ready arm, the timebase strobe rules, a
+new arm during an arm, an arm while the sleep domain is down, a snapshot
+dropped as the core sees the main flag fall, transmitter demand while
+transmission is not allowed, a timeout when the wanted level flips, a dropped
+acknowledgment as the walk lowers a domain, sync lost while the transmitter
+rises or back while it falls, an acknowledgment in the cycle a resend is
+taken, a grant accepted at watch-off entry and an arm ready in the cycle a
+burst starts. The ``GAP`` row is checked only to within eight cycles.
 
 A counter event or interrupt cause pulses in the cycle the specification
 gives for it: a wake or entry in the first cycle of the new state, a

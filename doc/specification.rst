@@ -775,3 +775,12 @@ watchdog then fires as well, and the fault also waits for ``WDOG.RUN`` good
 ticks, of which the first tick after the reset cannot be one.
 
 No transfer completes twice or half across a reset of either side.
+
+Verification status
+-------------------
+
+Every rule in this document that the test plan names is checked by the tests
+and proofs it lists, and all of them pass on the released RTL. The rules of
+the interface document's section "Requests that meet" are checked except for
+the rows it lists as not yet reached. Timing is checked by synthesis and
+layout of the default build at the ASAP7 slow and fast corners only.
