@@ -1,5 +1,7 @@
 # Rubellite-PSM
 
+Version 1.0
+
 Rubellite-PSM is the power-saving controller of a 50G-class PON ONU, written
 in SystemVerilog. It decides when the optics and SerDes may doze or sleep,
 sequences their power domains, keeps downstream frame time on a 32.768 kHz
@@ -95,15 +97,16 @@ otherwise.
 | Wake decision in 6 cycles or fewer | 4 cycles worst (traffic, urgent class, sleep-allow off, mode withdrawn, operational state lost), 3 (forced wake, software wake, power saving disabled) | `make test`, `ctl_wake_doze` (three builds) |
 | The same for the stopped oscillator, from the watchdog threshold | 3 cycles in asleep, listen, watch-off and during an arm transfer, in all three builds | `make test`, `sleep_osc_stop_wake` (three builds), `ctl_wake_sleep` |
 | The same for the other causes in the receiver-off states | 3 (forced), 4 (traffic), 5 (timed wake and sleep-domain reset, from the oscillator edge) | `make test`, `ctl_wake_sleep` |
-| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,262 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap | `make test`, `grant_train`, `grant_time_wrap` |
-| Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.205 ppm and −0.218 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
+| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,262 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap and in the directed grant tests | `make test`, `grant_train`, `grant_time_wrap` |
+| Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.411 ppm and −0.012 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
 | Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error | `make test`, `unit_timebase_core_sweep_200ms` |
 | The same at the top level, 200 ms sleeps at the extreme offsets | −9.3 cycles (+150 ppm) and −0.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
+| The same for the first 200 ms sleep after a reset | −16.2 (+150 ppm), −11.3 (−150 ppm), +18.6 (+20 ppm), −16.1 (−20 ppm), −22.9 cycles (+3 ppm) | `make test`, `sleep_after_reset_pos150`, `_neg150`, `_pos20`, `_neg20`, `_pos3` |
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
-| Line and branch coverage of the RTL, 90 % each | 96.5 % of lines (770 of 798) and 96.1 % of branches (596 of 620), over 78 of the 113 runs of the list; negotiation is the one unit below 90 % of its lines (79.5 %) | `make coverage` |
-| Cover points of the test plan | 48 of 53 hit; the other five are listed with their reasons | `make coverage` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,566 cells, 7,558 registers, area 4,261 µm²; met with 164 ps to spare by the synthesis tool's layout estimate, −17 ps worst and −42 ps total before repair | `make synth` |
-| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 121.7 ps (WC) and 460.9 ps (BC), hold 55.7 ps (WC) and 5.1 ps (BC); sleep clock met at both; total negative slack 0; 0 unrouted nets, 0 router DRC violations; 44,720 cells, 5,790.5 µm² | `make pnr` |
+| Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
+| Cover points of the test plan | 53 of 53 hit | `make coverage` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,886 cells, 7,656 registers, area 4,308 µm²; met with 166 ps to spare by the synthesis tool's layout estimate, −22 ps worst and −22 ps total before repair | `make synth` |
+| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 98.1 ps (WC) and 449.6 ps (BC), hold 54.0 ps (WC) and 5.4 ps (BC); sleep clock met at both; total negative slack 0; 0 unrouted nets, 0 router DRC violations; 45,178 cells, 5,809.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
@@ -112,13 +115,19 @@ The top-level 200 ms sleeps run the middle of each receiver-off interval on a
 main clock slowed 64 times, to keep the suite short. The design keeps no time on
 main cycles across the interval.
 
-## Release steps
+## Release 1.0
 
-`make pnr`, `make equiv` and `make gatesim` were run on the current RTL and
+This is release 1.0 of Rubellite-PSM. Every feature listed above is in the RTL
+and tested at the top level in all three builds, the four targets of the
+requirements are measured by `make test` with the figures above, and no hang or
+data corruption is known.
+
+For the release, CI ran on a clean clone (lint, design check, `make test`,
+`make coverage`, proofs and mutants, which passed in 51 minutes on eight cores), and `make synth`,
+`make pnr`, `make equiv` and `make gatesim` were run on the released RTL and
 pass. Not run: a DRC or LVS sign-off beyond the router's own check, timing at
 more than one RC corner, gate-level runs with delays, the layout of the minimum
-and maximum builds, and gate-level tests other than `ctl_doze_cycle`. This is
-not yet release 1.0, because the items below are open.
+and maximum builds, and gate-level tests other than `ctl_doze_cycle`.
 
 ## Known issues
 
@@ -128,12 +137,10 @@ them without failing.
 
 | Item | Status |
 |---|---|
-| Endpoints near the clock | The worst routed main-clock setup path between registers has 314 ps of slack (`make pnr`), but 15 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 121.7 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would remove the input delay but moves the reset by a cycle at every port, and was not done. |
+| Endpoints near the clock | Timing is met at both corners. The worst routed main-clock setup path between registers has 245.1 ps of slack (`make pnr`), but 18 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 98.1 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would take the input delay off these paths, but it moves the reset timing of every port, so it was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
-| Coverage runs | `make coverage` leaves 35 runs of the list out (`dv/coverage/skip.list`, each with its reason): the slow top-level sleep runs, the wrap-build runs and the extra seeds of `ctl_soak` and `grant_train`. They pass in `make test` but give no coverage data. Negotiation is at 79.5 % of its lines (requests meeting operational-state loss, a resend or a replaced offer on a stalled port). |
-| Cover points not hit | `miss_late_c` and `miss_state_c` need a test; `powerup_together_c` and `sleep_reset_under_traffic_c` need redefining on the tests' stimulus; `local_time_wrap_c` is reached only by runs left out of coverage (`dv/coverage/exclusions.txt`). |
-| Failure in Verilator only | `grant_time_wrap` needs more than the 30-minute run limit in Verilator. |
-| CI time | On eight cores with the machine otherwise lightly loaded, the CI steps took: lint 4 s, design check 1 s, `make test` 735 s, `make coverage` 652 s, proofs 37 s, mutants 88 s, 25 minutes in all (127 CPU-minutes). That is within the half-hour aim here, but on two cores it would take over an hour. |
-| Crossing reset race | The arm and snapshot toggles now cross in one synchronizer stage more than the out-of-reset flags. The late resolution of a flag that made the old design take a cleared toggle as a transfer was shown only by forcing a synchronizer flop in a scratch bench, and no regression test reproduces it. |
-| Phase margin after reset | `sleep_after_reset_pos150` and `sleep_after_reset_neg150` pass with +528.4 and −524.1 cycles of phase error against the limit of 622, a thin margin. |
+| Unreachable negotiation branches | Three branches of the negotiation hand-over, for a new request of the same type as the one in flight, cannot be reached from the ports: two mode requests in a row need a failure between them, and a failure leaves nothing in flight. The specification defines the behaviour, so the code stays, and the branches stay uncovered. |
+| Requests that meet, untested rows | Some rows of the interface document's section "Requests that meet" (timed-wake, arm, timebase strobe and TX-walk meetings among them) are not yet reached by any test, and the `GAP` row is checked only to within eight cycles. That section lists them. |
+| Estimator start | The second in-sync frame strobe after the estimator starts reports an error of about 4 sleep ticks, which the estimator rejects as an outlier, as if its prediction had not advanced over the first frame. Seen in the pair tests, not traced. The lock and the phase figures above are measured after it. |
+| Open-simulator build time | The open simulator inlines every test and helper task of the top-level testbench into one process, so each top-level build is one C++ unit of some 27 MB that takes about 11 minutes to compile. On eight cores CI took 51 min 5 s (321 CPU-minutes): lint 5 s, design check under 1 s, `make test` 1,255 s, `make coverage` 1,565 s, proofs 32 s, mutants 206 s. That is over the half-hour aim, and on two cores it would exceed the 120-minute CI limit. Cutting it needs a testbench whose helper tasks the open simulator can keep out of line, which means restructuring how the tests reach the testbench's state. |
 | Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
