@@ -40,18 +40,15 @@ endfunction
 // the cycle after setup, its access cycle
 task automatic pair_access_at(input longint setup_cycle, input bit write, input logic [ADDR_W-1:0] addr,
                               input logic [31:0] data, output logic [31:0] rdata);
-  int unsigned ticket;
+  bit error;
+  string protocol;
   if (cyc > setup_cycle - 1) tb_fail($sformatf("access at %0d asked for in cycle %0d", setup_cycle, cyc));
   wait_cycles(setup_cycle - 1 - cyc);
   @(negedge clk);
   if (u_apb.busy || u_apb.queue.size() != 0) tb_fail("APB master busy before a timed access");
-  u_apb.queue.push_back('{write, addr, data, 4'hF});
-  u_apb.issued++;
-  ticket = u_apb.issued;
-  while (u_apb.completed < ticket) @(u_apb.completed);
-  rdata = u_apb.result_data[ticket];
-  if (u_apb.result_protocol[ticket] != "") tb_fail({"APB: ", u_apb.result_protocol[ticket]});
-  if (u_apb.result_error[ticket]) tb_fail($sformatf("APB: PSLVERR at 0x%03h", addr));
+  u_apb.access(write, addr, data, 4'hF, rdata, error, protocol);
+  if (protocol != "") tb_fail({"APB: ", protocol});
+  if (error) tb_fail($sformatf("APB: PSLVERR at 0x%03h", addr));
   if (pair_setup_cycle != setup_cycle)
     tb_fail($sformatf("access at 0x%03h set up in cycle %0d, wanted %0d", addr, pair_setup_cycle, setup_cycle));
 endtask
