@@ -1242,14 +1242,21 @@ static void push_hist(rbl_psm_model *m, const int *in) {
 }
 
 /*
- * A frame strobe in an open window that ends only the retry interval changes
- * no engine state, so the state search never tries it; the resend it causes
- * shows on the request port alone. We replay the last step, or the last two
- * as the state search does, with the choices open there, and keep the first
- * replay that agrees with both the state and the request port.
+ * Replay the last step with the choices that were open there, and the last two
+ * with a frame strobe one step further back, because a strobe in an open window
+ * shows one cycle later, when the timer it ended has expired. The first replay
+ * that reaches the design's state, and with check_port also agrees with the
+ * request port, becomes the current state. The port check matters for a strobe
+ * that ends only the retry interval: it changes no engine state, and the
+ * resend it causes shows on the request port alone.
  */
-static int replay_for_port(rbl_psm_model *m, const int *in, const int *in_prev) {
+static int replay_agrees(const rbl_psm_model *m, const mstate *trial, const int *in, int check_port) {
   char msg[160];
+  if (trial->state != in[RBL_IN_STATE]) return 0;
+  return !check_port || !req_port_fault(m, trial, in, msg, sizeof msg);
+}
+
+static int replay_open_choices(rbl_psm_model *m, const int *in, const int *in_prev, int check_port) {
   unsigned open = open_choices(m, &m->prev, in_prev);
   unsigned ch;
 
@@ -1258,7 +1265,7 @@ static int replay_for_port(rbl_psm_model *m, const int *in, const int *in_prev) 
     if (ch & ~open) continue;
     trial = m->prev;
     apply_step(m, &trial, in_prev, ch);
-    if (trial.state == in[RBL_IN_STATE] && !req_port_fault(m, &trial, in, msg, sizeof msg)) {
+    if (replay_agrees(m, &trial, in, check_port)) {
       m->cur = trial;
       return 1;
     }
@@ -1278,7 +1285,7 @@ static int replay_for_port(rbl_psm_model *m, const int *in, const int *in_prev) 
       if (ch & ~open) continue;
       trial = back;
       apply_step(m, &trial, in_prev, ch);
-      if (trial.state == in[RBL_IN_STATE] && !req_port_fault(m, &trial, in, msg, sizeof msg)) {
+      if (replay_agrees(m, &trial, in, check_port)) {
         m->cur = trial;
         return 1;
       }
@@ -1330,44 +1337,7 @@ int rbl_psm_model_step(void *handle, const int *in) {
   /* compare the last prediction with what the design did */
   if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N] && m->opt[RBL_OPT_CHECK_STATE] &&
       in[RBL_IN_STATE] != m->cur.state && m->prev_valid) {
-    unsigned open = open_choices(m, &m->prev, in_prev);
-    unsigned ch;
-    int found = 0;
-    for (ch = 1; ch < (1u << NUM_CHOICES) && !found; ch++) {
-      mstate trial;
-      if (ch & ~open) continue;
-      trial = m->prev;
-      apply_step(m, &trial, in_prev, ch);
-      if (trial.state == in[RBL_IN_STATE]) {
-        m->cur = trial;
-        found = 1;
-      }
-    }
-    /*
-     * A frame strobe in an open window shows one cycle later, when the timer
-     * it ended has expired, so try it one step further back as well.
-     */
-    if (!found && m->prev2_valid && m->in_count >= 2) {
-      const int *in_back = m->in_hist[(m->in_count - 2) % IN_HIST];
-      unsigned open_back = open_choices(m, &m->prev2, in_back);
-      if (open_back & (1u << CH_STROBE)) {
-        mstate back = m->prev2;
-        apply_step(m, &back, in_back, 1u << CH_STROBE);
-        if (back.state == in_prev[RBL_IN_STATE]) {
-          unsigned open2 = open_choices(m, &back, in_prev);
-          for (ch = 0; ch < (1u << NUM_CHOICES) && !found; ch++) {
-            mstate trial;
-            if (ch & ~open2) continue;
-            trial = back;
-            apply_step(m, &trial, in_prev, ch);
-            if (trial.state == in[RBL_IN_STATE]) {
-              m->cur = trial;
-              found = 1;
-            }
-          }
-        }
-      }
-    }
+    int found = replay_open_choices(m, in, in_prev, 0);
     if (!found) {
       char d[96];
       snprintf(d, sizeof d, "%s, model %s", state_name(in[RBL_IN_STATE]), state_name(m->cur.state));
@@ -1386,7 +1356,7 @@ int rbl_psm_model_step(void *handle, const int *in) {
   if (m->cur.started && !m->cur.in_reset && in_prev && in_prev[RBL_IN_RST_N] && in[RBL_IN_RST_N]) {
     char msg[160];
     if (m->opt[RBL_OPT_CHECK_REQ] && m->prev_valid && req_port_fault(m, &m->cur, in, msg, sizeof msg))
-      replay_for_port(m, in, in_prev);
+      replay_open_choices(m, in, in_prev, 1);
     check_req_port(m, in);
   }
 
