@@ -1,0 +1,320 @@
+Rubellite-DBA specification
+===========================
+
+Rubellite-DBA is the dynamic bandwidth allocation engine of a 50G-class PON
+OLT, one PON port per instance. Once per 125 us downstream frame it builds the
+bandwidth map, the list of upstream allocations that the OLT's downstream
+framer sends in the next frame header. Each map is computed from the service
+contract of every allocation, the queue reports that the ONUs send back, and
+the power state of each ONU. The block is usable without Rubellite-PSM and
+shares no logic with it.
+
+The block runs on one clock, ``i_clk`` at 622.08 MHz (77,760 cycles a frame),
+with one synchronous active-low reset, ``i_rst_n``. It ends at decoded
+interfaces. The downstream framer encodes the map, the upstream framer
+decodes queue reports, and the OLT's activation and power logic send decoded
+requests and events. Ports and registers are given in the Rubellite-DBA
+interface document.
+
+Units of measure
+----------------
+
+Every size and time is in upstream words, the unit of a record's start time
+and grant size. A frame holds ``FRAME_WORDS`` words (a register, at most
+65,535). The upstream framer scales a report's queue occupancy to words
+before it reaches the block.
+
+==============  ==============================================================
+Term            Meaning
+==============  ==============================================================
+entry           One row of the allocation table, addressed by its index
+                ``0 .. NUM_ALLOC-1``. It holds an Alloc-ID, the ONU index and
+                the contract.
+record          One allocation structure of a map: Alloc-ID, start (16 bits),
+                size (14 bits), DBRu, PLOAMu and FWI flags, burst profile.
+burst           The records of one ONU in one map, contiguous in time and
+                preceded by the overhead of the ONU's burst profile.
+map ``m``       The map of the ``m``-th build since reset, counted from 0.
+                Its sequence number is ``m mod 256``.
+==============  ==============================================================
+
+Parameters
+----------
+
+=============  =======  =======  =======  ====================================
+Parameter      Minimum  Default  Maximum  Meaning
+=============  =======  =======  =======  ====================================
+``NUM_ALLOC``  64       256      1,024    Entries of the allocation table
+``NUM_ONU``    16       64       256      ONUs
+``MAP_RECORDS``  64     256      512      Records a map can hold
+=============  =======  =======  =======  ====================================
+
+The three columns are the shipped builds (``rtl/rbl_dba_min.f``,
+``rtl/rbl_dba_default.f``, ``rtl/rbl_dba_max.f``). ``NUM_ALLOC`` and
+``NUM_ONU`` are powers of two.
+
+Units
+-----
+
+==================  ==========================================================
+Unit                Job
+==================  ==========================================================
+``rbl_dba_frame``   Build control: build start, the pass sequence, map
+                    numbers, build time, overruns and skipped maps, the
+                    register values taken at build start, the slot phase
+``rbl_dba_tables``  The config, state, report and snapshot RAMs with their
+                    slot multiplexers, the init walk and the software port
+``rbl_dba_report``  Report intake, the report FIFO, the window check and the
+                    snapshot lookup
+``rbl_dba_pass``    Pass 1 and the surplus passes with the serial divider
+``rbl_dba_layout``  The directed-request queue and the layout walk: start
+                    times, flags, records, grant counters and snapshots
+``rbl_dba_map_out`` Two map buffers and the beat stream to the framer
+``rbl_dba_onu``     Per-ONU state from the ONU event port
+``rbl_dba_regs``    APB4 registers, indirect table access, interrupt,
+                    counters
+==================  ==========================================================
+
+Tables
+------
+
+=============================  ==============================================
+Table                          Content per entry
+=============================  ==============================================
+config (``NUM_ALLOC``)         Alloc-ID, ONU, enable, reporting, fixed words,
+                               service interval, assured rate and bucket,
+                               maximum rate and bucket, surplus class,
+                               weight, DBRu period
+state (``NUM_ALLOC``)          grant counter ``G`` (24 bits, modulo), assured
+                               and maximum credit, share remainder, service
+                               and DBRu phases, and the per-map fields:
+                               remaining demand, payload, DBRu due, record
+                               made
+report (``NUM_ALLOC``)         valid, occupancy (24 bits), ``Gref``
+snapshot (``NUM_ALLOC x 8``)   valid, tag (8 bits), ``G``
+=============================  ==============================================
+
+Every RAM takes one access a cycle, and the cycles alternate between two
+slots. The build owns slot A of every table it reads and slot B of every
+table it writes. The report unit and software take the slots that the build
+leaves. Software table commands run only while no build is running, so
+software never stalls a build. The ONU state is held in flops.
+
+A configuration write sets the entry's new-configuration flag (the
+configuration generation). Pass 1 clears it and resets the entry's credits,
+phases and share remainder at the same time. ``G`` is never reset.
+
+Frame and build
+---------------
+
+A frame start (``i_frame_start``) begins a build of map ``m`` when the init
+walk is done, ``CTRL.ENABLE`` is set, no build is running and a map buffer is
+free. A frame start that finds a build still running counts an overrun and
+raises ``IRQ_OVERRUN``. One that finds no free buffer, because the framer has
+not read out the older of the two maps, counts a skipped map and raises
+``IRQ_SKIPPED``. Neither starts a build, and map numbers count builds only.
+Frame starts are ignored during the init walk and while ``CTRL.ENABLE`` is
+clear.
+
+A buffer is free from the cycle after the transfer of its last beat. The
+register values ``FRAME_WORDS``, ``DBRU_WORDS``, ``PLOAMU_WORDS`` and the four
+profile overheads are taken at build start and hold for the whole build.
+
+A transfer on any input port that is accepted in the cycle of a frame start
+counts as accepted before it. The build of map ``m`` uses every table write,
+ONU event, directed request and report accepted before its frame start and
+none accepted after it.
+
+The build runs these steps in order:
+
+1. Directed requests.
+2. Drain: the reports accepted before the frame start are applied.
+3. Pass 1.
+4. Surplus, one class after the other.
+5. Layout, then publication of the map.
+
+The build time is counted from the frame start cycle to the cycle in which the
+map is published. It never exceeds ``24 * NUM_ALLOC + 512`` cycles (25,088
+at the maximum build). ``BUILD_LAST`` and ``BUILD_WORST`` hold the last and
+the largest build time since reset.
+
+Directed requests
+~~~~~~~~~~~~~~~~~
+
+The directed-request queue holds 8 requests. At build start the requests
+accepted before the frame start are taken in order while they fit, and the
+first that does not fit stops the step. The rest stay queued in order for
+later maps. A quiet window costs its ``words`` and makes no record. A directed
+allocation costs the overhead of its profile plus its ``words``, and makes one
+record with start ``cursor + overhead``, size ``words`` (at most 16,383; a
+larger request is cut to 16,383), and the request's Alloc-ID, flags and
+profile. A directed allocation also needs a free record, counted against
+``MAP_RECORDS``. The cursor starts at 0 and moves by the cost of each request
+taken. Each request taken counts ``CNT_DIRECTED``.
+
+Capacity ``free`` starts each map at ``FRAME_WORDS`` less the directed
+requests' costs.
+
+Pass 1
+~~~~~~
+
+Pass 1 visits the entries in table order. An entry is active when its config
+``enable`` is set and its ONU is enabled. An inactive entry is passed over and
+its state is left as it is. For an active entry ``e`` of ONU ``u``:
+
+1. If the new-configuration flag is set, the assured and maximum credits,
+   share remainder, service phase and DBRu phase are set to 0 and the flag is
+   cleared.
+2. Credits: ``AC = min(AC + assured_rate, assured_bucket)`` and
+   ``MC = min(MC + max_rate, max_bucket)``.
+3. Phases: fixed words are due when the service phase is 0, and DBRu is due
+   when ``dbru_period`` is not 0 and the DBRu phase is 0. Each phase then
+   counts up and returns to 0 at its period (``service_interval + 1``
+   frames, ``dbru_period`` frames).
+4. Demand. A non-reporting entry has demand ``2^24 - 1``. A reporting entry
+   with no valid report has demand 0. Otherwise ``used = (G - Gref) mod 2^24``.
+   If ``used >= occupancy`` the report is used up, its valid bit is cleared
+   and the demand is 0, otherwise the demand is ``occupancy - used``.
+5. The entry's record. The entry is the ONU's first entry if no earlier
+   active entry of ONU ``u`` was visited in this pass 1. A record is wanted
+   for DBRu when DBRu is due, and at the ONU's first entry when the ONU has
+   PLOAMu or FWI pending. The record's fixed cost is the DBRu words if DBRu is
+   due, plus, if ONU ``u`` has no record yet in this map, the overhead of its
+   profile and, with PLOAMu pending, the PLOAMu words.
+6. Grants. The 14-bit limit is ``lim = 16,383 - dbru_words(if due)``. With
+   ``avail = free - fixed cost``, the fixed grant is
+   ``gf = min(fixed_words if due else 0, avail, lim)`` and the assured grant is
+   ``ga = min(demand - min(demand, gf), AC, avail - gf, lim - gf)``.
+   An ONU in low power gets ``gf = ga = 0``.
+7. The record is made when it is wanted or ``gf + ga > 0``, its fixed cost is
+   at most ``free``, and fewer than ``MAP_RECORDS`` records are made. If it is
+   not made, ``gf = ga = 0``. A record that was wanted or had payload but hit
+   the record limit counts ``CNT_RECORD_CUT`` once.
+8. When the record is made: ``free -= fixed cost + gf + ga``, the record
+   count grows by one, ONU ``u`` has a record in this map, the payload is
+   ``gf + ga``, ``AC -= ga``, ``MC -= min(MC, gf + ga)`` and the remaining
+   demand is ``demand - min(demand, gf) - ga``.
+9. Shortfall. Let ``wf = fixed_words if due else 0`` and
+   ``wa = min(demand - min(demand, wf), AC)``, each capped by ``lim``
+   (``wf`` first). When the ONU is not in low power and ``gf + ga < wf + wa``
+   for any reason other than the record limit, ``CNT_SHORTFALL`` counts once
+   for the entry.
+
+A record of an entry keeps the DBRu flag of step 3 for the whole map. Pass 1
+also forms, for each surplus class, the sum of the weights of its eligible
+entries. An entry is eligible for surplus when it is active, its ONU is not in
+low power, its class is not ``CLASS_NONE``, its weight is not 0, and after
+pass 1 both its remaining demand and ``MC`` are above 0.
+
+Surplus
+~~~~~~~
+
+The classes take their turn in strict priority: non-assured, then best effort
+0 to 3. A class whose weight sum is 0 takes no pass. For a class with weight
+sum ``W``:
+
+1. Share. A serial divider gives ``share = floor(free * 2^16 / W)`` with
+   ``free`` taken when the class begins.
+2. Share pass. The entries are visited in table order starting at entry
+   ``m mod NUM_ALLOC`` and wrapping round. For an eligible entry of the
+   class, ``q = weight * share + rem``, the entry wants ``floor(q / 2^16)``
+   words and keeps ``rem = q mod 2^16``.
+3. Fill pass, only when ``free > 0`` after the share pass and an entry of the
+   class is still eligible. Same order. An eligible entry wants its remaining
+   demand. ``rem`` is unchanged.
+
+In both passes an entry's grant is
+``g = min(want, demand, MC, free - fixed cost, lim)`` with
+``lim = 16,383 - dbru_words(if due) - payload``. The fixed cost is 0 when the
+entry already has a record in this map, and otherwise as in pass 1 (DBRu
+words are never due here, because a due DBRu already made a record). A new
+record needs a free record (otherwise ``CNT_RECORD_CUT`` counts and nothing is
+granted) and a fixed cost of at most ``free``. When ``g > 0`` the grant is
+made: the payload, ``free``, ``MC`` and the demand are updated as in pass 1,
+and a new record is counted. Eligibility is evaluated when the entry is
+visited, so an entry that has run out of demand or credit is passed over.
+
+Layout
+~~~~~~
+
+Layout visits every entry in table order with a cursor that starts after the
+directed requests. For an entry with a record:
+
+1. If its ONU differs from the ONU of the previous record and already has a
+   record in this map, the record would open a second burst. It is dropped,
+   ``CNT_ORDER_ERROR`` counts, and ``G`` is not advanced.
+2. Otherwise at the ONU's first record the cursor moves by the profile's
+   overhead and, with PLOAMu pending, by the PLOAMu words. That record
+   carries the PLOAMu flag.
+3. The record is written with ``start = cursor``,
+   ``size = payload + dbru_words(if due)``, the DBRu flag, FWI when the ONU
+   has FWI pending, and the ONU's profile. The cursor moves by the size.
+4. ``G`` advances by the payload.
+
+For every entry, with or without a record, layout writes snapshot slot
+``m mod 8``: ``G`` before this map's payload, tag ``m mod 256`` and valid set
+when the entry has a DBRu record in the map, valid clear otherwise. It also
+clears the per-map fields. PLOAMu pending is cleared for every ONU whose
+PLOAMu flag was placed. The map is published with its sequence number and
+record count, ``CNT_MAPS`` counts and ``IRQ_MAP`` is raised.
+
+Demand accounting
+-----------------
+
+``G`` counts every payload word granted to the entry. When the ONU's report
+for map ``s`` arrives, it counts the data still queued, including what the
+DBRu record of map ``s`` carried. The report unit therefore stores
+``Gref = snapshot[e][s mod 8].G`` beside the occupancy, and pass 1 takes the
+demand as the occupancy less everything granted since (Pass 1, step 4). The
+occupancy is clamped to ``2^24 - 2^15 - 1``. A valid report is cleared once
+``G - Gref`` reaches its occupancy, and ``G`` grows by at most 16,383 a map,
+so the modulo difference never wraps while a report is valid.
+
+A report ``(e, s, occupancy)`` is checked against ``m``, the map whose build
+is the first to start after the report's acceptance, and against the number
+``n`` of builds started before its acceptance. With
+``d = (m - s) mod 256`` the report is stale when:
+
+- ``e >= NUM_ALLOC``,
+- ``d < 2`` or ``d > 7`` (a map not yet published, a future map, or one 8 or
+  more maps back),
+- ``d > n`` (no such map since reset), or
+- snapshot slot ``s mod 8`` of entry ``e`` is not valid or its tag is not
+  ``s`` (no DBRu record for the entry in that map).
+
+A stale report counts ``CNT_STALE``, raises ``IRQ_STALE`` and has no other
+effect. Any other report is applied: the report table entry becomes valid
+with the clamped occupancy and ``Gref``, replacing any earlier report, and
+``CNT_REPORTS`` counts. The report FIFO holds ``MAP_RECORDS + 64`` reports.
+Reports accepted before a frame start that begins a build are applied before
+pass 1. Reports accepted after it wait in the FIFO until pass 1 ends.
+``i_report_ready`` is low only in reset, during the init walk and with the
+FIFO full.
+
+ONU state
+---------
+
+Each ONU has: enabled, low power, FWI pending, PLOAMu pending and a 2-bit
+burst profile, all clear after reset. Events set and clear them one at a time.
+``ONU_SET_PROFILE`` takes the profile from the event. ``ONU_PLOAMU`` sets
+PLOAMu pending until a map places the PLOAMu flag. ``i_onu_ready`` is low in
+reset, during the init walk and while a build is running.
+
+Map output
+----------
+
+A published map is read once as beats: a header beat (sequence number and
+record count), then the records in start order, with ``last`` on the final
+beat (on the header of an empty map). The framer reads maps in the order they
+were published. A reset abandons any build and any map, and
+``o_map_valid`` is low from the first cycle of reset.
+
+Reset and init walk
+-------------------
+
+Reset clears every flop. The RAMs are not reset. After reset the init walk
+writes every entry of every table: config entries disabled and zero, state
+zero, reports and snapshot slots invalid. It takes at most
+``2 * 8 * NUM_ALLOC`` cycles. Until it ends, frame starts are ignored, table
+commands stay busy, and the report, ONU event and directed ports are not
+ready.
