@@ -1,0 +1,16 @@
+// Simulation models of the kit's memory macros. Synthesis takes the macros
+// from their Liberty files instead, so it never builds these.
+rbl_dba_fakeram_model.sv
+rbl_dba_fakeregfile_model.sv
+fakeram7_128x64.sv
+fakeram7_2048x39.sv
+fakeram7_256x256.sv
+fakeram7_256x32.sv
+fakeram7_256x34.sv
+fakeram7_64x21.sv
+fakeram7_64x25.sv
+fakeram7_64x256.sv
+fakeram7_64x28.sv
+fakeregfile_128x64.sv
+fakeregfile_32x46.sv
+fakeregfile_64x64.sv
