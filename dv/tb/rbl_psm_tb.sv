@@ -351,21 +351,11 @@ module rbl_psm_tb
   endfunction
 
   // ------------------------------------------------------------------------
-  // Grants: a task for grant tests, and the outstanding records for the hints
+  // Outstanding grant records, for the model's hints
 
   longint grant_end_cycle[$];
   logic [TAG_W-1:0] grant_open_tag[$];
   int unsigned grant_tag_next = 16'h100;
-
-  task automatic grant_send(input logic [TIME_W-1:0] start, input logic [SIZE_W-1:0] size, input logic forced,
-                            input logic [TAG_W-1:0] tag);
-    longint lead;
-    lead = longint'(signed'(start - local_time));
-    u_grant.send(start, size, forced, tag);
-    grant_open_tag.push_back(tag);
-    grant_end_cycle.push_back(cyc + (lead > 0 ? lead : 0) + size + 400);
-    rbl_psm_model_counter_unknown(model, CNT_GRANT_SERVED);
-  endtask
 
   function automatic bit grants_open();
     return grant_end_cycle.size() != 0 || !u_grant.quiet();
@@ -382,43 +372,6 @@ module rbl_psm_tb
       end
     end
   end
-
-  // ------------------------------------------------------------------------
-  // Register access with protocol and model checks
-
-  logic [31:0] reg_data;
-
-  task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
-    logic [31:0] rdata;
-    bit error;
-    string protocol;
-    u_apb.access(1'b1, addr, data, strb, rdata, error, protocol);
-    if (protocol != "") tb_fail({"APB: ", protocol});
-    if (error !== !rbl_psm_model_mapped(model, int'(addr)))
-      tb_fail($sformatf("APB: PSLVERR %0b on write to 0x%03h", error, addr));
-  endtask
-
-  task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
-    bit error;
-    string protocol;
-    u_apb.access(1'b0, addr, 32'h0, 4'h0, data, error, protocol);
-    if (protocol != "") tb_fail({"APB: ", protocol});
-    if (error !== !rbl_psm_model_mapped(model, int'(addr)))
-      tb_fail($sformatf("APB: PSLVERR %0b on read of 0x%03h", error, addr));
-    if (!rbl_psm_model_read_check(model, int'(addr), int'(data)))
-      tb_fail($sformatf("register 0x%03h reads 0x%08h, model expects 0x%08h (known bits 0x%08h)", addr, data,
-                        rbl_psm_model_expected(model, int'(addr)), rbl_psm_model_expected_care(model, int'(addr))));
-    rbl_psm_model_note_read(model, int'(addr));
-  endtask
-
-  task automatic reg_check(input logic [ADDR_W-1:0] addr);
-    logic [31:0] data;
-    reg_read(addr, data);
-  endtask
-
-  task automatic counter_read(input int index, output logic [31:0] data);
-    reg_read(ADDR_COUNTER_BASE + 12'(4 * index), data);
-  endtask
 
   // ------------------------------------------------------------------------
   // Model step on every edge
@@ -663,7 +616,7 @@ module rbl_psm_tb
   end
 
   // ------------------------------------------------------------------------
-  // Common sequences
+  // Settings of the common sequences
 
   // Long waits sleep on simulation time or on the signal itself, and a
   // clocked check enforces their limit, because a process woken on every
@@ -673,87 +626,6 @@ module rbl_psm_tb
 
   always @(posedge clk)
     if (wait_deadline != 0 && cyc > wait_deadline) tb_fail({"time-out waiting for ", wait_what});
-
-  task automatic wait_cycles(input longint n);
-    longint target;
-    target = cyc + n;
-    if (n > 64) #((n - 16) * MAIN_PERIOD_PS / (1.0 + 1.0e-6 * main_ppm));
-    while (cyc < target) @(posedge clk);
-  endtask
-
-  task automatic wait_state(input psm_state_e want, input longint limit, input string what = "");
-    wait_deadline = cyc + limit;
-    wait_what = $sformatf("%s: state %s (%0d cycles)", what, want.name(), limit);
-    // One trigger on the state serves every caller, where a wait on the
-    // comparison would add one for each call site
-    while ((state == want) !== 1'b1) @(state);
-    @(posedge clk);
-    wait_deadline = 0;
-  endtask
-
-  task automatic wait_sync(input longint limit);
-    wait_deadline = cyc + limit;
-    wait_what = "receiver sync";
-    wait (rx_sync === 1'b1 && frame_sync === 1'b1);
-    @(posedge clk);
-    wait_deadline = 0;
-  endtask
-
-  // Requests and acknowledgments equal, and the PMU idle, for 8 cycles in a
-  // row, which covers the synchronizers and the walk's decision
-  task automatic wait_pwr_settled(input longint limit);
-    int quiet;
-    wait_deadline = cyc + limit;
-    wait_what = "power requests to settle";
-    quiet = 0;
-    while (quiet < 8) begin
-      wait (pwr_req === pwr_ack && u_pmu.busy_count == 0);
-      @(posedge clk);
-      if (pwr_req === pwr_ack && u_pmu.busy_count == 0) quiet++;
-      else quiet = 0;
-    end
-    wait_deadline = 0;
-  endtask
-
-  // Wait until the next frame sync at the port, then some cycles more
-  // Each call takes exactly one frame sync pulse, also when called back to back
-  task automatic wait_frame(input int after = 0);
-    @(posedge clk iff frame_sync === 1'b1);
-    repeat (after) @(posedge clk);
-  endtask
-
-  task automatic olt_allow(input logic [NUM_MODES-1:0] mask);
-    u_olt.send(OLT_ALLOW_ON, mask);
-  endtask
-
-  task automatic olt_revoke();
-    u_olt.send(OLT_ALLOW_OFF);
-  endtask
-
-  // Release the sleep reset on a sleep-clock edge, after two edges in reset
-  task automatic sleep_reset_pulse();
-    @(posedge sleep_clk);
-    #1 sleep_rst_n = 1'b0;
-    repeat (2) @(posedge sleep_clk);
-    #1 sleep_rst_n = 1'b1;
-  endtask
-
-  task automatic main_reset(input int cycles);
-    @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
-  endtask
-
-  // Restart the hold timer with a forced-wake record that is already past,
-  // so the engine's frame timers start from a known frame strobe.
-  task automatic restart_hold();
-    logic [TAG_W-1:0] tag;
-    tag = TAG_W'(grant_tag_next++);
-    grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
-    @(posedge clk iff (grant_valid && grant_ready === 1'b1));
-    wait_cycles(4);
-  endtask
 
   // Release orders at power-up
   typedef enum {
@@ -768,76 +640,222 @@ module rbl_psm_tb
   int main_first_sleep_edges = 4;
   event main_release_soon;
 
-  // Both resets from the start, with frame starts placed in mid-cycle so the
-  // frame sync lands on a known edge
-  task automatic boot(input release_order_e order = SLEEP_FIRST);
-    rst_n <= 1'b0;
-    sleep_rst_n = 1'b0;
-    u_framer.sfc0 = 64'($urandom) << 8;
-    // Both domains see their reset on a clock edge before either leaves it,
-    // as a reset controller would hold them at power-up.
-    repeat (2) @(posedge sleep_clk);
-    case (order)
-      SLEEP_FIRST: begin
-        #1 sleep_rst_n = 1'b1;
-        repeat (15) @(posedge clk);
-        @(negedge clk);
-        ->main_release_soon;
-        @(posedge clk);
-        rst_n <= 1'b1;
-      end
-      BOTH_TOGETHER: begin
-        @(negedge clk);
-        ->main_release_soon;
-        @(posedge clk);
-        rst_n <= 1'b1;
-        #1 sleep_rst_n = 1'b1;
-      end
-      default: begin
-        @(negedge clk);
-        ->main_release_soon;
-        @(posedge clk);
-        rst_n <= 1'b1;
-        fork
-          begin
-            repeat (main_first_sleep_edges) @(posedge sleep_clk);
-            #1 sleep_rst_n = 1'b1;
-          end
-        join_none
-      end
-    endcase
-    u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
-  endtask
+  // ------------------------------------------------------------------------
+  // Monitors and settings of the test groups
 
-  task automatic start_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
-                          input int retry_interval = 2, input int retry_limit = 3);
-    boot();
-    configure(t_hold, t_aware, t_lowpower, retry_interval, retry_limit);
-  endtask
-
-  // Settings a control test wants once the framer is in sync
-  task automatic configure(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
-                           input int retry_interval = 2, input int retry_limit = 3);
-    wait_sync(400_000);
-    reg_write(ADDR_T_HOLD, 32'(t_hold));
-    reg_write(ADDR_T_AWARE, 32'(t_aware));
-    reg_write(ADDR_T_LOWPOWER, 32'(t_lowpower));
-    reg_write(ADDR_RETRY, (32'(retry_limit) << 16) | 32'(retry_interval));
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
-      reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'd600);
-    end
-    reg_write(ADDR_EST_LOCK, 32'h0002_0008);
-    restart_hold();
-  endtask
+  `include "rbl_psm_monitors_control.svh"
+  `include "rbl_psm_monitors_sleep.svh"
+  `include "rbl_psm_monitors_grant.svh"
+  `include "rbl_psm_monitors_pairs.svh"
 
   // ------------------------------------------------------------------------
-  // Tests
+  // Tests and the sequences they share
 
-  `include "rbl_psm_tests_control.svh"
-  `include "rbl_psm_tests_sleep.svh"
-  `include "rbl_psm_tests_grant.svh"
-  `include "rbl_psm_tests_pairs.svh"
+  // Every task that waits lives in this class. The open simulator compiles
+  // each method as a function of its own, where it would copy a module task
+  // into every call site, and the bench reaches its signals and models by
+  // name from here as before.
+  class rbl_psm_tests;
+
+    // Grant records, register access with protocol and model checks
+
+    task automatic grant_send(input logic [TIME_W-1:0] start, input logic [SIZE_W-1:0] size, input logic forced,
+                              input logic [TAG_W-1:0] tag);
+      longint lead;
+      lead = longint'(signed'(start - local_time));
+      u_grant.send(start, size, forced, tag);
+      grant_open_tag.push_back(tag);
+      grant_end_cycle.push_back(cyc + (lead > 0 ? lead : 0) + size + 400);
+      rbl_psm_model_counter_unknown(model, CNT_GRANT_SERVED);
+    endtask
+
+    task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);
+      logic [31:0] rdata;
+      bit error;
+      string protocol;
+      u_apb.access(1'b1, addr, data, strb, rdata, error, protocol);
+      if (protocol != "") tb_fail({"APB: ", protocol});
+      if (error !== !rbl_psm_model_mapped(model, int'(addr)))
+        tb_fail($sformatf("APB: PSLVERR %0b on write to 0x%03h", error, addr));
+    endtask
+
+    task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+      bit error;
+      string protocol;
+      u_apb.access(1'b0, addr, 32'h0, 4'h0, data, error, protocol);
+      if (protocol != "") tb_fail({"APB: ", protocol});
+      if (error !== !rbl_psm_model_mapped(model, int'(addr)))
+        tb_fail($sformatf("APB: PSLVERR %0b on read of 0x%03h", error, addr));
+      if (!rbl_psm_model_read_check(model, int'(addr), int'(data)))
+        tb_fail($sformatf("register 0x%03h reads 0x%08h, model expects 0x%08h (known bits 0x%08h)", addr, data,
+                          rbl_psm_model_expected(model, int'(addr)), rbl_psm_model_expected_care(model, int'(addr))));
+      rbl_psm_model_note_read(model, int'(addr));
+    endtask
+
+    task automatic reg_check(input logic [ADDR_W-1:0] addr);
+      logic [31:0] data;
+      reg_read(addr, data);
+    endtask
+
+    task automatic counter_read(input int index, output logic [31:0] data);
+      reg_read(ADDR_COUNTER_BASE + 12'(4 * index), data);
+    endtask
+
+    // Waits
+
+    task automatic wait_cycles(input longint n);
+      longint target;
+      target = cyc + n;
+      if (n > 64) #((n - 16) * MAIN_PERIOD_PS / (1.0 + 1.0e-6 * main_ppm));
+      while (cyc < target) @(posedge clk);
+    endtask
+
+    task automatic wait_state(input psm_state_e want, input longint limit, input string what = "");
+      wait_deadline = cyc + limit;
+      wait_what = $sformatf("%s: state %s (%0d cycles)", what, want.name(), limit);
+      // One trigger on the state serves every caller, where a wait on the
+      // comparison would add one for each call site
+      while ((state == want) !== 1'b1) @(state);
+      @(posedge clk);
+      wait_deadline = 0;
+    endtask
+
+    task automatic wait_sync(input longint limit);
+      wait_deadline = cyc + limit;
+      wait_what = "receiver sync";
+      wait (rx_sync === 1'b1 && frame_sync === 1'b1);
+      @(posedge clk);
+      wait_deadline = 0;
+    endtask
+
+    // Requests and acknowledgments equal, and the PMU idle, for 8 cycles in a
+    // row, which covers the synchronizers and the walk's decision
+    task automatic wait_pwr_settled(input longint limit);
+      int quiet;
+      wait_deadline = cyc + limit;
+      wait_what = "power requests to settle";
+      quiet = 0;
+      while (quiet < 8) begin
+        wait (pwr_req === pwr_ack && u_pmu.busy_count == 0);
+        @(posedge clk);
+        if (pwr_req === pwr_ack && u_pmu.busy_count == 0) quiet++;
+        else quiet = 0;
+      end
+      wait_deadline = 0;
+    endtask
+
+    // Wait until the next frame sync at the port, then some cycles more
+    // Each call takes exactly one frame sync pulse, also when called back to back
+    task automatic wait_frame(input int after = 0);
+      @(posedge clk iff frame_sync === 1'b1);
+      repeat (after) @(posedge clk);
+    endtask
+
+    // Sequences
+
+    task automatic olt_allow(input logic [NUM_MODES-1:0] mask);
+      u_olt.send(OLT_ALLOW_ON, mask);
+    endtask
+
+    task automatic olt_revoke();
+      u_olt.send(OLT_ALLOW_OFF);
+    endtask
+
+    // Release the sleep reset on a sleep-clock edge, after two edges in reset
+    task automatic sleep_reset_pulse();
+      @(posedge sleep_clk);
+      #1 sleep_rst_n = 1'b0;
+      repeat (2) @(posedge sleep_clk);
+      #1 sleep_rst_n = 1'b1;
+    endtask
+
+    task automatic main_reset(input int cycles);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (cycles) @(posedge clk);
+      rst_n <= 1'b1;
+    endtask
+
+    // Restart the hold timer with a forced-wake record that is already past,
+    // so the engine's frame timers start from a known frame strobe.
+    task automatic restart_hold();
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(grant_tag_next++);
+      grant_send(local_time - 32'd16, 17'd1, 1'b1, tag);
+      @(posedge clk iff (grant_valid && grant_ready === 1'b1));
+      wait_cycles(4);
+    endtask
+
+    // Both resets from the start, with frame starts placed in mid-cycle so the
+    // frame sync lands on a known edge
+    task automatic boot(input release_order_e order = SLEEP_FIRST);
+      rst_n <= 1'b0;
+      sleep_rst_n = 1'b0;
+      u_framer.sfc0 = 64'($urandom) << 8;
+      // Both domains see their reset on a clock edge before either leaves it,
+      // as a reset controller would hold them at power-up.
+      repeat (2) @(posedge sleep_clk);
+      case (order)
+        SLEEP_FIRST: begin
+          #1 sleep_rst_n = 1'b1;
+          repeat (15) @(posedge clk);
+          @(negedge clk);
+          ->main_release_soon;
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+        BOTH_TOGETHER: begin
+          @(negedge clk);
+          ->main_release_soon;
+          @(posedge clk);
+          rst_n <= 1'b1;
+          #1 sleep_rst_n = 1'b1;
+        end
+        default: begin
+          @(negedge clk);
+          ->main_release_soon;
+          @(posedge clk);
+          rst_n <= 1'b1;
+          fork
+            begin
+              repeat (main_first_sleep_edges) @(posedge sleep_clk);
+              #1 sleep_rst_n = 1'b1;
+            end
+          join_none
+        end
+      endcase
+      u_framer.frame0_ps = $realtime + (4_000.0 + real'($urandom % 4_000) + 0.5) * MAIN_PERIOD_PS;
+    endtask
+
+    task automatic start_up(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
+                            input int retry_interval = 2, input int retry_limit = 3);
+      boot();
+      configure(t_hold, t_aware, t_lowpower, retry_interval, retry_limit);
+    endtask
+
+    // Settings a control test wants once the framer is in sync
+    task automatic configure(input int t_hold = 0, input int t_aware = 1, input int t_lowpower = 4,
+                             input int retry_interval = 2, input int retry_limit = 3);
+      wait_sync(400_000);
+      reg_write(ADDR_T_HOLD, 32'(t_hold));
+      reg_write(ADDR_T_AWARE, 32'(t_aware));
+      reg_write(ADDR_T_LOWPOWER, 32'(t_lowpower));
+      reg_write(ADDR_RETRY, (32'(retry_limit) << 16) | 32'(retry_interval));
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        reg_write(ADDR_TIMEOUT_BASE + 12'(4 * d), 32'd20_000);
+        reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'd600);
+      end
+      reg_write(ADDR_EST_LOCK, 32'h0002_0008);
+      restart_hold();
+    endtask
+
+    `include "rbl_psm_tests_control.svh"
+    `include "rbl_psm_tests_sleep.svh"
+    `include "rbl_psm_tests_grant.svh"
+    `include "rbl_psm_tests_pairs.svh"
+  endclass
+
+  rbl_psm_tests tests;
 
   initial begin
     bit known;
@@ -857,10 +875,11 @@ module rbl_psm_tb
     $display("test %s seed %0d build %0d", test_name, seed, BUILD);
     #1;
     known = 1'b0;
-    run_control_test(test_name, known);
-    if (!known) run_sleep_test(test_name, known);
-    if (!known) run_grant_test(test_name, known);
-    if (!known) run_pairs_test(test_name, known);
+    tests = new();
+    tests.run_control_test(test_name, known);
+    if (!known) tests.run_sleep_test(test_name, known);
+    if (!known) tests.run_grant_test(test_name, known);
+    if (!known) tests.run_pairs_test(test_name, known);
     if (!known) tb_fail("unknown test");
     tb_pass();
   end
