@@ -250,7 +250,9 @@ typedef struct {
   int cmd_open_read;
   int cmd_open_refused;
   int cmd_deferred;
+  int cmd_racing;
   uint32_t cmd_word;
+  uint32_t tbl_data_unknown;
 
   /* fields whose value was lost to a clear that met its events */
   uint32_t counter_unsure;
@@ -395,7 +397,9 @@ void rbl_dba_model_reset(void *handle) {
   m->cmd_open_read = 0;
   m->cmd_open_refused = 0;
   m->cmd_deferred = 0;
+  m->cmd_racing = 0;
   m->cmd_word = 0;
+  m->tbl_data_unknown = 0;
   m->counter_unsure = 0;
   m->irq_unsure = 0;
 
@@ -428,6 +432,10 @@ static void config_words(const config_t *c, uint32_t words[4]) {
              ((c->dbru_period & 0xFu) << 20) | ((c->weight & 0xFFu) << 24);
   words[2] = (c->assured_rate & 0xFFFFu) | ((c->max_rate & 0xFFFFu) << 16);
   words[3] = (c->assured_bucket & 0xFFFFu) | ((c->max_bucket & 0xFFFFu) << 16);
+}
+
+static int reports_open(const model_t *m) {
+  return m->reports_applied_open || m->reports_stale_open;
 }
 
 static int command_refused(const model_t *m, uint32_t word) {
@@ -475,6 +483,8 @@ static void run_command(model_t *m, uint32_t word) {
     return;
   }
 
+  /* a report read that may have passed reports still in the FIFO */
+  m->tbl_data_unknown = table == TABLE_REPORT && (m->cmd_racing || reports_open(m)) ? 0xFu : 0;
   memset(m->tbl_data, 0, sizeof(m->tbl_data));
   switch (table) {
     case TABLE_CONFIG:
@@ -499,14 +509,9 @@ static void run_command(model_t *m, uint32_t word) {
 }
 
 static void start_command(model_t *m, uint32_t word) {
-  int table = (int)((word >> 4) & 3u);
   m->cmd_open = 1;
   m->cmd_open_read = !(word & 1u);
-  /* a report table read races the report FIFO unless reports are settled */
-  if (m->cmd_open_read && table == TABLE_REPORT &&
-      (m->reports_applied_open || m->reports_stale_open)) {
-    m->cmd_open_read = 2;
-  }
+  m->cmd_racing = reports_open(m);
   if (!m->init_done || m->build_open) {
     m->cmd_deferred = 1;
     m->cmd_word = word;
@@ -550,10 +555,15 @@ void rbl_dba_model_quiet(void *handle) {
   if (m->init_done) run_deferred(m);
   m->reports_applied_open = 0;
   m->reports_stale_open = 0;
-  if (!m->cmd_deferred) {
-    m->cmd_open = 0;
-    if (m->cmd_open_read == 2) m->cmd_open_read = 1;
-  }
+  if (!m->cmd_deferred) m->cmd_open = 0;
+}
+
+void rbl_dba_model_command_done(void *handle) {
+  model_t *m = (model_t *)handle;
+  if (!m->init_done) return;
+  if (m->cmd_deferred) close_build(m);
+  run_deferred(m);
+  m->cmd_open = 0;
 }
 
 void rbl_dba_model_init_done(void *handle) {
@@ -621,6 +631,7 @@ void rbl_dba_model_apb_write(void *handle, int addr, unsigned data, int strb) {
     int word = (a - ADDR_TBL_DATA0) / 4;
     if (!m->cmd_deferred) m->cmd_open = 0;
     m->tbl_data[word] = merge(m->tbl_data[word], data, mask);
+    if (mask == 0xFFFFFFFFu) m->tbl_data_unknown &= ~(1u << word);
   } else if (a == ADDR_TBL_CMD) {
     if (strb & 1) start_command(m, data & 0x31u);
   } else if (a == ADDR_IRQ_STATUS) {
@@ -673,8 +684,9 @@ int rbl_dba_model_apb_read(void *handle, int addr, unsigned *data, int *care) {
   } else if (a == ADDR_TBL_INDEX) {
     value = m->tbl_index;
   } else if (a >= ADDR_TBL_DATA0 && a <= ADDR_TBL_DATA3) {
-    value = m->tbl_data[(a - ADDR_TBL_DATA0) / 4];
-    if (m->cmd_open && m->cmd_open_read) known = 0;
+    int word = (a - ADDR_TBL_DATA0) / 4;
+    value = m->tbl_data[word];
+    if ((m->cmd_open && m->cmd_open_read) || (m->tbl_data_unknown & (1u << word))) known = 0;
   } else if (a == ADDR_TBL_CMD) {
     value = m->tbl_error << 30;
     known = ~(1u << 31);

@@ -75,7 +75,8 @@ enum {
   /* present state, index = ONU: enabled | low power << 1 | FWI << 2 |
      PLOAMu << 3 | profile << 4 */
   RBL_DBA_STAT_ONU = 80,
-  /* present state, index = counter (unsigned bits) or ignored */
+  /* present state with the events of a build in flight, index = counter
+     (unsigned bits) or ignored */
   RBL_DBA_STAT_COUNTER = 96,
   RBL_DBA_STAT_IRQ_STATUS = 97,
   RBL_DBA_STAT_DIRECTED_QUEUED = 98,
@@ -129,6 +130,9 @@ void rbl_dba_model_build_done(void *m);
 /* no build is running, every accepted report has been applied and no table
    command is busy */
 void rbl_dba_model_quiet(void *m);
+/* TBL_CMD.BUSY was read clear after a command; a command that waited for a
+   build then tells that the build is done too */
+void rbl_dba_model_command_done(void *m);
 
 /* One map beat taken by the framer (data: 49 bits, record_t or header_t).
    Returns RBL_DBA_MATCH, RBL_DBA_MISMATCH or RBL_DBA_UNEXPECTED */
