@@ -967,6 +967,8 @@ static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES +
   /* record */
   made = (wanted || gf + ga > 0) && cost_ok && b->records < m->map_records;
   if ((wanted || gf + ga > 0) && b->records >= m->map_records) b->events[CNT_RECORD_CUT]++;
+  /* A DBRu that gets no record here is dropped for the map, because no later
+     pass charges its words. */
   if (!made) {
     gf = 0;
     ga = 0;
