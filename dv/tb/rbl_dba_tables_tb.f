@@ -1,0 +1,2 @@
+// Unit bench of the tables
+rbl_dba_tables_tb.sv
