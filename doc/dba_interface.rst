@@ -133,7 +133,9 @@ Registers
 ---------
 
 Every register is 32 bits at a word address. Unlisted addresses answer with
-``PSLVERR`` and read as 0. Reserved bits read as 0 and ignore writes.
+``PSLVERR`` and read as 0. Reserved bits read as 0 and ignore writes. Writes
+to read-only registers are ignored without an error, and ``IRQ_TEST`` reads
+as 0. A counter write clears the strobed bytes only.
 
 ==========  ================  ====  ========  ===============================
 Offset      Name              Type  Reset     Fields
@@ -191,15 +193,20 @@ Indirect table access
 ~~~~~~~~~~~~~~~~~~~~~
 
 Software writes ``TBL_INDEX`` and, for a write, ``TBL_DATA0`` to
-``TBL_DATA3``, then ``TBL_CMD``. ``TBL_CMD.BUSY`` stays set until the command
+``TBL_DATA3``, then ``TBL_CMD`` with byte 0 strobed (a write without it starts
+nothing). ``TBL_CMD`` reads back only busy and error. ``TBL_CMD.BUSY`` stays set until the command
 is done, and a read command leaves the entry in ``TBL_DATAn``. Commands run
 only when the init walk is done and no build is running, so a command
 written during a build waits for its end. Only the config table can be
 written. A refused command sets ``TBL_CMD.ERROR``, raises ``IRQ_TABLE_ERROR``
 and changes no table. A command is refused when it writes a table other than
 config, its index is out of range, or it writes a config entry whose fixed
-words exceed ``16,383 - DBRU_WORDS``, whose ONU is at or above ``NUM_ONU``,
-or whose class is above 5.
+words exceed ``16,383 - DBRU_WORDS`` (the value when the command runs), whose
+ONU is at or above ``NUM_ONU``, or whose class is above 5. A refused read
+leaves ``TBL_DATAn`` as they were, and a command that is not refused clears
+the error bit. A read fills all four data words, with zeros above the
+entry's width. Reserved config bits are not stored and read as 0. The
+new-configuration flag cannot be read.
 
 Table words
 ~~~~~~~~~~~

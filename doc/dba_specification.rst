@@ -112,7 +112,7 @@ walk is done, ``CTRL.ENABLE`` is set, no build is running and a map buffer is
 free. A frame start that finds a build still running counts an overrun and
 raises ``IRQ_OVERRUN``. One that finds no free buffer, because the framer has
 not read out the older of the two maps, counts a skipped map and raises
-``IRQ_SKIPPED``. Neither starts a build, and map numbers count builds only.
+``IRQ_SKIPPED``. A frame start that finds both is an overrun. Neither starts a build, and map numbers count builds only.
 Frame starts are ignored during the init walk and while ``CTRL.ENABLE`` is
 clear.
 
@@ -145,12 +145,13 @@ The directed-request queue holds 8 requests. At build start the requests
 accepted before the frame start are taken in order while they fit, and the
 first that does not fit stops the step. The rest stay queued in order for
 later maps. A quiet window costs its ``words`` and makes no record. A directed
-allocation costs the overhead of its profile plus its ``words``, and makes one
-record with start ``cursor + overhead``, size ``words`` (at most 16,383; a
-larger request is cut to 16,383), and the request's Alloc-ID, flags and
-profile. A directed allocation also needs a free record, counted against
-``MAP_RECORDS``. The cursor starts at 0 and moves by the cost of each request
-taken. Each request taken counts ``CNT_DIRECTED``.
+allocation makes one record with start ``cursor + overhead``, size
+``min(words, 16,383)``, and the request's Alloc-ID, flags and profile, and
+costs the overhead of its profile plus that size. A request fits when its cost
+is at most ``FRAME_WORDS`` less the cursor, and for an allocation when fewer
+than ``MAP_RECORDS`` records are made. A quiet window of 0 words always fits.
+The cursor starts at 0 and moves by the cost of each request taken. Each
+request taken counts ``CNT_DIRECTED``.
 
 Capacity ``free`` starts each map at ``FRAME_WORDS`` less the directed
 requests' costs.
@@ -169,8 +170,9 @@ its state is left as it is. For an active entry ``e`` of ONU ``u``:
    ``MC = min(MC + max_rate, max_bucket)``.
 3. Phases: fixed words are due when the service phase is 0, and DBRu is due
    when ``dbru_period`` is not 0 and the DBRu phase is 0. Each phase then
-   counts up and returns to 0 at its period (``service_interval + 1``
-   frames, ``dbru_period`` frames).
+   counts up and returns to 0 when it reaches its period
+   (``service_interval + 1`` frames, ``dbru_period`` frames). With
+   ``dbru_period`` 0 the DBRu phase stays 0.
 4. Demand. A non-reporting entry has demand ``2^24 - 1``. A reporting entry
    with no valid report has demand 0. Otherwise ``used = (G - Gref) mod 2^24``.
    If ``used >= occupancy`` the report is used up, its valid bit is cleared
@@ -186,19 +188,24 @@ its state is left as it is. For an active entry ``e`` of ONU ``u``:
    ``gf = min(fixed_words if due else 0, avail, lim)`` and the assured grant is
    ``ga = min(demand - min(demand, gf), AC, avail - gf, lim - gf)``.
    An ONU in low power gets ``gf = ga = 0``.
+   When the fixed cost exceeds ``free``, ``gf = ga = 0``.
 7. The record is made when it is wanted or ``gf + ga > 0``, its fixed cost is
    at most ``free``, and fewer than ``MAP_RECORDS`` records are made. If it is
-   not made, ``gf = ga = 0``. A record that was wanted or had payload but hit
-   the record limit counts ``CNT_RECORD_CUT`` once.
+   not made, ``gf = ga = 0`` and the DBRu of this entry is dropped for the
+   whole map (no later record of the map carries it). A record that was
+   wanted or had ``gf + ga > 0`` when ``MAP_RECORDS`` records were already
+   made counts ``CNT_RECORD_CUT`` once, whatever its fixed cost.
 8. When the record is made: ``free -= fixed cost + gf + ga``, the record
    count grows by one, ONU ``u`` has a record in this map, the payload is
    ``gf + ga``, ``AC -= ga``, ``MC -= min(MC, gf + ga)`` and the remaining
    demand is ``demand - min(demand, gf) - ga``.
 9. Shortfall. Let ``wf = fixed_words if due else 0`` and
    ``wa = min(demand - min(demand, wf), AC)``, each capped by ``lim``
-   (``wf`` first). When the ONU is not in low power and ``gf + ga < wf + wa``
-   for any reason other than the record limit, ``CNT_SHORTFALL`` counts once
-   for the entry.
+   (``wf`` first). When the ONU is not in low power and ``gf + ga`` of step 6
+   (before the record limit of step 7) is below ``wf + wa``,
+   ``CNT_SHORTFALL`` counts once for the entry. A record refused only by the
+   record limit therefore counts a shortfall only when the frame would also
+   have left it short.
 
 A record of an entry keeps the DBRu flag of step 3 for the whole map. Pass 1
 also forms, for each surplus class, the sum of the weights of its eligible
@@ -218,7 +225,8 @@ sum ``W``:
 2. Share pass. The entries are visited in table order starting at entry
    ``m mod NUM_ALLOC`` and wrapping round. For an eligible entry of the
    class, ``q = weight * share + rem``, the entry wants ``floor(q / 2^16)``
-   words and keeps ``rem = q mod 2^16``.
+   words and keeps ``rem = q mod 2^16``. The remainder is updated at every
+   visit of an eligible entry, also when its grant is 0 or refused.
 3. Fill pass, only when ``free > 0`` after the share pass and an entry of the
    class is still eligible. Same order. An eligible entry wants its remaining
    demand. ``rem`` is unchanged.
@@ -229,8 +237,8 @@ In both passes an entry's grant is
 entry already has a record in this map, and otherwise as in pass 1 (DBRu
 words are never due here, because a due DBRu already made a record). A new
 record needs a free record (otherwise ``CNT_RECORD_CUT`` counts and nothing is
-granted) and a fixed cost of at most ``free``. When ``g > 0`` the grant is
-made: the payload, ``free``, ``MC`` and the demand are updated as in pass 1,
+granted; the count is made once a visit and only when ``g`` would be above
+0) and a fixed cost of at most ``free``. When ``g > 0`` the grant is made: the payload, ``free``, ``MC`` and the demand are updated as in pass 1,
 and a new record is counted. Eligibility is evaluated when the entry is
 visited, so an entry that has run out of demand or credit is passed over.
 
@@ -240,9 +248,11 @@ Layout
 Layout visits every entry in table order with a cursor that starts after the
 directed requests. For an entry with a record:
 
-1. If its ONU differs from the ONU of the previous record and already has a
-   record in this map, the record would open a second burst. It is dropped,
-   ``CNT_ORDER_ERROR`` counts, and ``G`` is not advanced.
+1. If its ONU differs from the ONU of the previous placed record and already
+   has a placed record in this map, the record would open a second burst. It
+   is dropped, ``CNT_ORDER_ERROR`` counts, ``G`` is not advanced and its
+   snapshot slot is written invalid. A dropped record and the directed
+   records are never the previous placed record.
 2. Otherwise at the ONU's first record the cursor moves by the profile's
    overhead and, with PLOAMu pending, by the PLOAMu words. That record
    carries the PLOAMu flag.
@@ -256,7 +266,9 @@ For every entry, with or without a record, layout writes snapshot slot
 when the entry has a DBRu record in the map, valid clear otherwise. It also
 clears the per-map fields. PLOAMu pending is cleared for every ONU whose
 PLOAMu flag was placed. The map is published with its sequence number and
-record count, ``CNT_MAPS`` counts and ``IRQ_MAP`` is raised.
+record count, ``CNT_MAPS`` counts and ``IRQ_MAP`` is raised. The map's beats
+are the directed records in queue order, then the layout records in table
+order, so starts never decrease.
 
 Demand accounting
 -----------------
@@ -313,8 +325,10 @@ Reset and init walk
 -------------------
 
 Reset clears every flop. The RAMs are not reset. After reset the init walk
-writes every entry of every table: config entries disabled and zero, state
-zero, reports and snapshot slots invalid. It takes at most
+writes every entry of every table: config, state, report and snapshot
+entries all zero (disabled, invalid), except ``G``, which starts at
+``(2^24 - G_START) mod 2^24``. ``G_START`` is a parameter of test builds
+only and is 0 in every shipped build. It takes at most
 ``2 * 8 * NUM_ALLOC`` cycles. Until it ends, frame starts are ignored, table
 commands stay busy, and the report, ONU event and directed ports are not
 ready.
