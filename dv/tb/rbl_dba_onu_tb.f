@@ -1,0 +1,2 @@
+// Unit bench of the ONU state
+rbl_dba_onu_tb.sv

@@ -1,0 +1,2 @@
+// Unit bench of the report intake
+rbl_dba_report_tb.sv
