@@ -1,0 +1,2 @@
+// Unit bench of build control
+rbl_dba_frame_tb.sv

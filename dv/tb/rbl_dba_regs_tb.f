@@ -1,0 +1,2 @@
+// Unit bench of the register block
+rbl_dba_regs_tb.sv
