@@ -130,6 +130,8 @@ module rbl_dba_regs
   table_e cmd_table_r;
   logic busy_r;
   logic error_r;
+  logic cmd_run;
+  logic cmd_refused;
   logic [NUM_IRQ-1:0] irq_status_r;
   logic [NUM_IRQ-1:0] irq_enable_r;
   logic irq_r;
@@ -150,7 +152,7 @@ module rbl_dba_regs
 
   assign answer = i_psel && !(i_penable && pready_r);
   assign setup_word = i_paddr[ADDR_W-1:2];
-  assign busy_at_access = busy_r && !i_sw_done;
+  assign busy_at_access = busy_r && !i_sw_done && !(cmd_run && cmd_refused);
   assign setup_mapped = word_mapped(setup_word);
   assign setup_refused = i_pwrite && busy_at_access && word_is_table(setup_word);
 
@@ -320,27 +322,29 @@ module rbl_dba_regs
     end
   end
 
-  // Table command. A refused command changes no table and is not busy. Only
-  // the checked fields of the staged config are read here.
+  // Table command. A command runs under the same rule as the tables take it:
+  // after the init walk and outside a build, where a build start cycle still
+  // counts as outside because the command was written before its frame start.
+  // It is checked when it runs, against the DBRU_WORDS of that cycle, and a
+  // refused command ends there with the error and never reaches the tables.
+  // Only the checked fields of the staged config are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   config_t cmd_config;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic issued_r;
+  logic build_busy_prev_r;
   logic [INDEX_W-1:0] index_limit;
   logic index_bad;
   logic config_bad;
-  logic cmd_refused;
-  logic cmd_new_write;
-  table_e cmd_new_table;
 
-  assign cmd_new_write = i_pwdata[TBL_CMD_WRITE];
-  assign cmd_new_table = table_e'(i_pwdata[TBL_CMD_TABLE_LSB+:2]);
   assign cmd_config = tbl_data_r;
-  assign index_limit = cmd_new_table == TABLE_SNAPSHOT ? INDEX_W'(NUM_ALLOC * SNAP_SLOTS)
+  assign index_limit = cmd_table_r == TABLE_SNAPSHOT ? INDEX_W'(NUM_ALLOC * SNAP_SLOTS)
       : INDEX_W'(NUM_ALLOC);
   assign index_bad = 32'(tbl_index_r) >= 32'(index_limit);
   assign config_bad = (15'(cmd_config.fixed_words) + 15'(dbru_words_r) > 15'(GRANT_MAX))
       || 32'(cmd_config.onu) >= NUM_ONU || cmd_config.surplus_class > CLASS_BE3;
-  assign cmd_refused = index_bad || (cmd_new_write && (cmd_new_table != TABLE_CONFIG || config_bad));
+  assign cmd_refused = index_bad || (cmd_write_r && (cmd_table_r != TABLE_CONFIG || config_bad));
+  assign cmd_run = busy_r && !issued_r && i_init_done && !(i_build_busy && build_busy_prev_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,21 +352,29 @@ module rbl_dba_regs
       cmd_write_r <= 1'b0;
       cmd_table_r <= TABLE_CONFIG;
       busy_r <= 1'b0;
+      issued_r <= 1'b0;
       error_r <= 1'b0;
+      build_busy_prev_r <= 1'b0;
     end else begin
+      build_busy_prev_r <= i_build_busy;
       for (int w = 0; w < TBL_WORDS; w++) begin
         if (write_data[w]) begin
           tbl_data_r[w] <= merge(tbl_data_r[w], i_pwdata, lane_mask);
         end
       end
       if (write_cmd) begin
-        error_r <= cmd_refused;
-        busy_r <= !cmd_refused;
-        cmd_write_r <= cmd_new_write;
-        cmd_table_r <= cmd_new_table;
+        busy_r <= 1'b1;
+        cmd_write_r <= i_pwdata[TBL_CMD_WRITE];
+        cmd_table_r <= table_e'(i_pwdata[TBL_CMD_TABLE_LSB+:2]);
+      end
+      if (cmd_run) begin
+        error_r  <= cmd_refused;
+        busy_r   <= !cmd_refused;
+        issued_r <= !cmd_refused;
       end
       if (i_sw_done) begin
-        busy_r <= 1'b0;
+        busy_r   <= 1'b0;
+        issued_r <= 1'b0;
         if (!cmd_write_r) begin
           tbl_data_r <= i_sw_rdata;
         end
@@ -385,7 +397,7 @@ module rbl_dba_regs
     irq_set[IRQ_RECORD_CUT] = i_cnt_record_cut;
     irq_set[IRQ_ORDER_ERROR] = i_cnt_order_error;
     irq_set[IRQ_STALE] = i_cnt_stale;
-    irq_set[IRQ_TABLE_ERROR] = write_cmd && cmd_refused;
+    irq_set[IRQ_TABLE_ERROR] = cmd_run && cmd_refused;
     if (write_irq_test) begin
       irq_set = irq_set | set_bits;
     end
@@ -486,7 +498,7 @@ module rbl_dba_regs
           ploamu_words: ploamu_words_r,
           overhead: overhead_r
       };
-  assign o_sw_valid = busy_r;
+  assign o_sw_valid = issued_r || (cmd_run && !cmd_refused);
   assign o_sw_write = cmd_write_r;
   assign o_sw_table = cmd_table_r;
   assign o_sw_index = tbl_index_r[SW_INDEX_W-1:0];
@@ -507,8 +519,8 @@ module rbl_dba_regs
   end
 
   // A done comes only for a command in flight
-  assert property (i_sw_done |-> busy_r)
-  else $error("table command done while idle");
+  assert property (i_sw_done |-> issued_r)
+  else $error("table command done while none was issued");
 
   // The command fields hold while it is in flight
   assert property (busy_r && !i_sw_done |=> $stable(

@@ -122,13 +122,23 @@ module rbl_dba_tables
   logic cfg_en;
   logic cfg_we;
   logic [ALLOC_W-1:0] cfg_addr;
-  logic [CONFIG_W-1:0] cfg_wdata;
+  config_t cfg_wdata;
+  config_t sw_config;
   logic sw_cfg_read;
 
   assign sw_cfg_read = sw_read && i_sw_table == TABLE_CONFIG;
+
+  // Reserved config bits are not stored
+  always_comb begin
+    sw_config = i_sw_wdata;
+    sw_config.reserved0 = '0;
+    sw_config.reserved1 = '0;
+    sw_config.reserved2 = '0;
+  end
+
   assign cfg_en = init_entry || i_cfg_rd_en || sw_cfg_read || sw_write;
   assign cfg_we = init_entry || sw_write;
-  assign cfg_wdata = init_walk ? '0 : i_sw_wdata;
+  assign cfg_wdata = init_walk ? '0 : sw_config;
 
   always_comb begin
     if (init_walk) begin

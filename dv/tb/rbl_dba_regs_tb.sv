@@ -415,6 +415,7 @@ module rbl_dba_regs_tb
         write_ok(A_TBL_DATA0 + 4, refusals[r].word1, 4'hF);
         write_ok(A_TBL_CMD, refusals[r].cmd, 4'hF);
         if (sw_valid) fail($sformatf("%s: command issued", refusals[r].what));
+        @(posedge clk);
         read_check(A_TBL_CMD, 32'h4000_0000, refusals[r].what);
         read_check(A_IRQ_STATUS, 32'h80, refusals[r].what);
         write_ok(A_IRQ_STATUS, 32'h80, 4'hF);
@@ -433,6 +434,50 @@ module rbl_dba_regs_tb
     if (!sw_valid) fail("config write at every limit refused");
     read_check(A_TBL_CMD, 32'h8000_0000, "error cleared by a taken command");
     finish_command('0);
+
+    // A command written during a build runs at its end, checked against the
+    // DBRU_WORDS of that cycle; a refused read leaves the data words
+    write_ok(A_IRQ_STATUS, '1, 4'hF);
+    for (int k = 0; k < 2; k++) begin
+      logic [31:0] fixed;
+      fixed = k == 0 ? 16_381 : 16_382;
+      write_ok(A_DBRU_WORDS, 2, 4'hF);
+      write_ok(A_TBL_INDEX, 1, 4'hF);
+      write_ok(A_TBL_DATA0, 0, 4'hF);
+      write_ok(A_TBL_DATA0 + 4, fixed, 4'hF);
+      build_busy = 1'b1;
+      repeat (2) @(posedge clk);
+      write_ok(A_TBL_CMD, 32'h01, 4'hF);
+      repeat (5) begin
+        @(posedge clk);
+        #1 if (sw_valid) fail("command issued during a build");
+      end
+      write_ok(A_DBRU_WORDS, k == 0 ? 3 : 1, 4'hF);
+      #1 build_busy = 1'b0;
+      #1
+      if (sw_valid !== (k == 1))
+        fail($sformatf("fixed words %0d against the new DBRU_WORDS", fixed));
+      if (k == 1) finish_command('0);
+      @(posedge clk);
+      read_check(A_TBL_CMD, k == 0 ? 32'h4000_0000 : 0, "command after the build");
+      read_check(A_IRQ_STATUS, k == 0 ? 32'h80 : 0, "table error cause after the build");
+      write_ok(A_IRQ_STATUS, '1, 4'hF);
+    end
+    write_ok(A_TBL_INDEX, NUM_ALLOC, 4'hF);
+    write_ok(A_TBL_DATA0 + 12, 32'h1234_5678, 4'hF);
+    write_ok(A_TBL_CMD, 32'h00, 4'hF);
+    @(posedge clk);
+    read_check(A_TBL_CMD, 32'h4000_0000, "read out of range");
+    read_check(A_TBL_DATA0 + 12, 32'h1234_5678, "data words after a refused read");
+
+    // A command written in the cycle before a build start runs at once
+    write_ok(A_DBRU_WORDS, 2, 4'hF);
+    write_ok(A_TBL_INDEX, 0, 4'hF);
+    write_ok(A_TBL_CMD, 32'h10, 4'hF);
+    build_busy = 1'b1;
+    #1 if (!sw_valid) fail("command of the frame start cycle waits for the build");
+    finish_command('0);
+    build_busy = 1'b0;
 
     // Interrupt: enable, test, clear, and a cause in the cycle of its clear
     write_ok(A_IRQ_STATUS, '1, 4'hF);

@@ -224,6 +224,7 @@ module rbl_dba_tables_tb
   endtask
 
   // Reference contents
+  localparam logic [CONFIG_W-1:0] CONFIG_RESERVED = (128'h3 << 46) | (128'h7 << 27) | (128'h3 << 14);
   logic [CONFIG_W-1:0] cfg_model[NUM_ALLOC];
   state_t state_model[NUM_ALLOC];
   report_t rep_model[NUM_ALLOC];
@@ -296,9 +297,11 @@ module rbl_dba_tables_tb
     for (int i = 0; i < 3 * NUM_ALLOC; i++) begin
       int e;
       e = $urandom_range(NUM_ALLOC - 1);
-      cfg_model[e] = random_wide();
+      wide = random_wide();
+      sw_command(1'b1, TABLE_CONFIG, e, wide, data);
+      // Reserved bits of data words 0 and 1 are not stored
+      cfg_model[e] = wide & ~CONFIG_RESERVED;
       new_model[e] = 1'b1;
-      sw_command(1'b1, TABLE_CONFIG, e, cfg_model[e], data);
     end
     for (int e = 0; e < NUM_ALLOC; e++) begin
       build_read(TABLE_CONFIG, e, wide, is_new);
