@@ -505,6 +505,20 @@ module rbl_dba
   ))
   else $error("map beat changed before it was taken");
 
+  // Each build takes the next map number, from 0 after reset
+  logic [ENTRY_W-1:0] next_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_count_r <= '0;
+    end else if (build_start) begin
+      next_count_r <= build_count + 1'b1;
+    end
+  end
+
+  assert property (build_start |-> build_count == next_count_r)
+  else $error("map number %0d out of sequence", build_count);
+
   // No port offers or takes a transfer in reset
   assert property (@(posedge i_clk) disable iff (1'b0)
                    !i_rst_n |-> !o_map_valid && !o_report_ready && !o_onu_ready

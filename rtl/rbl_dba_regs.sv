@@ -333,14 +333,13 @@ module rbl_dba_regs
   /* verilator lint_on UNUSEDSIGNAL */
   logic issued_r;
   logic build_busy_prev_r;
-  logic [INDEX_W-1:0] index_limit;
+  int index_limit;
   logic index_bad;
   logic config_bad;
 
   assign cmd_config = tbl_data_r;
-  assign index_limit = cmd_table_r == TABLE_SNAPSHOT ? INDEX_W'(NUM_ALLOC * SNAP_SLOTS)
-      : INDEX_W'(NUM_ALLOC);
-  assign index_bad = 32'(tbl_index_r) >= 32'(index_limit);
+  assign index_limit = cmd_table_r == TABLE_SNAPSHOT ? NUM_ALLOC * SNAP_SLOTS : NUM_ALLOC;
+  assign index_bad = 32'(tbl_index_r) >= index_limit;
   assign config_bad = (15'(cmd_config.fixed_words) + 15'(dbru_words_r) > 15'(GRANT_MAX))
       || 32'(cmd_config.onu) >= NUM_ONU || cmd_config.surplus_class > CLASS_BE3;
   assign cmd_refused = index_bad || (cmd_write_r && (cmd_table_r != TABLE_CONFIG || config_bad));

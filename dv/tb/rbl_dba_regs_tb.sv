@@ -405,9 +405,13 @@ module rbl_dba_regs_tb
       refusals.push_back('{0, 0, 0, 32'h21, "write of the report table"});
       refusals.push_back('{0, 0, 0, 32'h31, "write of the snapshot table"});
       refusals.push_back('{NUM_ALLOC, 0, 0, 32'h00, "config read out of range"});
-      refusals.push_back('{NUM_ALLOC * 8, 0, 0, 32'h30, "snapshot read out of range"});
+      // TBL_INDEX holds 13 bits, so the maximum build has no snapshot index past its end
+      if (NUM_ALLOC * 8 < 8192) begin
+        refusals.push_back('{NUM_ALLOC * 8, 0, 0, 32'h30, "snapshot read out of range"});
+      end
       refusals.push_back('{0, 0, 16_382, 32'h01, "fixed words over 16,383 less DBRu words"});
-      refusals.push_back('{0, NUM_ONU << 16, 0, 32'h01, "ONU out of range"});
+      // The ONU field holds 8 bits, so only a build with fewer ONUs can name one past its end
+      if (NUM_ONU < 256) refusals.push_back('{0, NUM_ONU << 16, 0, 32'h01, "ONU out of range"});
       refusals.push_back('{0, 6 << 24, 0, 32'h01, "class 6"});
       foreach (refusals[r]) begin
         write_ok(A_TBL_INDEX, refusals[r].index, 4'hF);
