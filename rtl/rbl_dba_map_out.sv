@@ -192,7 +192,14 @@ module rbl_dba_map_out
 
   // Output queue
   assign pop = o_map_valid && i_map_ready;
-  assign head_beat = queue_r[head_r];
+
+  always_comb begin
+    case (head_r)
+      QUEUE_PTR_W'(1): head_beat = queue_r[1];
+      QUEUE_PTR_W'(2): head_beat = queue_r[2];
+      default: head_beat = queue_r[0];
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
