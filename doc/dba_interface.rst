@@ -170,7 +170,7 @@ Offset      Name              Type  Reset     Fields
                                               below
 0x064       ``IRQ_ENABLE``    RW    0         Cause enables
 0x068       ``IRQ_TEST``      WO    0         Writing 1 sets the cause
-0x080-0x0A0 ``COUNTERn``      RW    0         Saturating 32-bit event
+0x080-0x0A4 ``COUNTERn``      RW    0         Saturating 32-bit event
                                               counters; a write clears
 ==========  ================  ====  ========  ===============================
 
@@ -186,6 +186,8 @@ record cuts   5    4 record cut    A record refused by the record limit
 order errors  6    5 order error   A record dropped for a second burst
 skipped       7    2 skipped       A frame start found no free buffer
 directed      8    --              A directed request placed
+dropped       9    --              A directed request that can never fit
+                                   dropped
 --            --   7 table error   A table command was refused
 ============  ===  ==============  ==========================================
 

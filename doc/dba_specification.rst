@@ -102,7 +102,11 @@ software never stalls a build. The ONU state is held in flops.
 
 A configuration write sets the entry's new-configuration flag (the
 configuration generation). Pass 1 clears it and resets the entry's credits,
-phases and share remainder at the same time. ``G`` is never reset.
+phases and share remainder at the same time. ``G`` is never reset. A
+configuration write that changes the entry's Alloc-ID or ONU also clears the
+entry's report and its eight snapshot slots, because the queue they describe
+belongs to another allocation. Reports still in flight for the old
+allocation then fail the snapshot check.
 
 Frame and build
 ---------------
@@ -134,8 +138,11 @@ The build runs these steps in order:
 5. Layout, then publication of the map.
 
 The build time is counted from the frame start cycle to the cycle in which the
-map is published. It never exceeds ``24 * NUM_ALLOC + 512`` cycles (25,088
-at the maximum build). ``BUILD_LAST`` and ``BUILD_WORST`` hold the last and
+map is published. The drain applies one report every two cycles, so a build
+whose frame start finds ``R`` reports waiting is published within
+``24 * NUM_ALLOC + 512 + 2 * R`` cycles, and within ``24 * NUM_ALLOC + 512``
+cycles (25,088 at the maximum build) when none wait. A frame start in the
+publish cycle still finds the build running and is an overrun. ``BUILD_LAST`` and ``BUILD_WORST`` hold the last and
 the largest build time since reset.
 
 Directed requests
@@ -144,10 +151,14 @@ Directed requests
 The directed-request queue holds 8 requests. At build start the requests
 accepted before the frame start are taken in order while they fit, and the
 first that does not fit stops the step. The rest stay queued in order for
-later maps. A quiet window costs its ``words`` and makes no record. A directed
-allocation makes one record with start ``cursor + overhead``, size
-``min(words, 16,383)``, and the request's Alloc-ID, flags and profile, and
-costs the overhead of its profile plus that size. A request fits when its cost
+later maps. A request whose cost alone exceeds ``FRAME_WORDS`` can never be
+placed: it leaves the queue unplaced and counts ``CNT_DIRECTED_DROPPED``. A
+quiet window costs its ``words`` and makes no record. A directed allocation
+makes one record with size ``min(words, 16,383)`` and the request's Alloc-ID,
+flags and profile. Its PLOAMu words (``PLOAMU_WORDS`` when its PLOAMu flag is
+set, 0 otherwise) sit between the overhead and the record, as for table
+records, so its start is ``cursor + overhead + PLOAMu words`` and its cost is
+the overhead of its profile plus the PLOAMu words plus the size. A request fits when its cost
 is at most ``FRAME_WORDS`` less the cursor, and for an allocation when fewer
 than ``MAP_RECORDS`` records are made. A quiet window of 0 words always fits.
 The cursor starts at 0 and moves by the cost of each request taken. Each
@@ -209,7 +220,10 @@ its state is left as it is. For an active entry ``e`` of ONU ``u``:
 
 A record of an entry keeps the DBRu flag of step 3 for the whole map. Pass 1
 also forms, for each surplus class, the sum of the weights of its eligible
-entries. An entry is eligible for surplus when it is active, its ONU is not in
+entries, and the class's burst reserve: the sum, over every ONU that has an
+eligible entry of the class and no record after pass 1, of the overhead of its
+profile plus the PLOAMu words when PLOAMu is pending. Each such ONU is counted
+once per class. An entry is eligible for surplus when it is active, its ONU is not in
 low power, its class is not ``CLASS_NONE``, its weight is not 0, and after
 pass 1 both its remaining demand and ``MC`` are above 0.
 
@@ -220,8 +234,11 @@ The classes take their turn in strict priority: non-assured, then best effort
 0 to 3. A class whose weight sum is 0 takes no pass. For a class with weight
 sum ``W``:
 
-1. Share. A serial divider gives ``share = floor(free * 2^16 / W)`` with
-   ``free`` taken when the class begins.
+1. Share. A serial divider gives
+   ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` taken
+   when the class begins and the reserve of the class from pass 1. The
+   reserve keeps the shares from spending the overhead that the class's new
+   bursts will cost, so the last entries visited are not starved.
 2. Share pass. The entries are visited in table order starting at entry
    ``m mod NUM_ALLOC`` and wrapping round. For an eligible entry of the
    class, ``q = weight * share + rem``, the entry wants ``floor(q / 2^16)``
@@ -294,13 +311,20 @@ is the first to start after the report's acceptance, and against the number
 - snapshot slot ``s mod 8`` of entry ``e`` is not valid or its tag is not
   ``s`` (no DBRu record for the entry in that map).
 
+Note that ``d = 1`` is stale even when map ``m - 1`` was published before the
+report arrived, for example when builds pause after it. The rule keeps the
+outcome independent of the cycle in which a build publishes, and the ONU's
+next report restores its demand.
+
 A stale report counts ``CNT_STALE``, raises ``IRQ_STALE`` and has no other
 effect. Any other report is applied: the report table entry becomes valid
 with the clamped occupancy and ``Gref``, replacing any earlier report, and
-``CNT_REPORTS`` counts. The report FIFO holds ``MAP_RECORDS + 64`` reports.
+``CNT_REPORTS`` counts. The report FIFO holds ``2 * MAP_RECORDS + 64``
+reports, because a hold can straddle the end of one upstream frame and the
+start of the next, each carrying up to ``MAP_RECORDS`` reports.
 Reports accepted before a frame start that begins a build are applied before
 pass 1. Reports accepted after it wait in the FIFO until pass 1 ends.
-``i_report_ready`` is low only in reset, during the init walk and with the
+``o_report_ready`` is low only in reset, during the init walk and with the
 FIFO full.
 
 ONU state
@@ -309,7 +333,7 @@ ONU state
 Each ONU has: enabled, low power, FWI pending, PLOAMu pending and a 2-bit
 burst profile, all clear after reset. Events set and clear them one at a time.
 ``ONU_SET_PROFILE`` takes the profile from the event. ``ONU_PLOAMU`` sets
-PLOAMu pending until a map places the PLOAMu flag. ``i_onu_ready`` is low in
+PLOAMu pending until a map places the PLOAMu flag. ``o_onu_ready`` is low in
 reset, during the init walk and while a build is running.
 
 Map output
@@ -332,3 +356,28 @@ only and is 0 in every shipped build. It takes at most
 ``2 * 8 * NUM_ALLOC`` cycles. Until it ends, frame starts are ignored, table
 commands stay busy, and the report, ONU event and directed ports are not
 ready.
+
+Targets
+-------
+
+``make test`` measures each target in every build.
+
+- Every map holds exactly the reference model's beats.
+- With contracts that fit the frame, every entry gets its fixed words in
+  every service interval and its assured words up to its demand in every
+  map.
+- A reporting entry is never granted more payload than its reported demand
+  plus its fixed words. A non-reporting entry is bounded by its credits
+  only.
+- Under saturation each surplus class divides the capacity it receives in
+  proportion to weight within 5 % over 256 maps. In a class that receives
+  capacity, no entry with demand, credit and a nonzero weight goes a map
+  without surplus, provided the capacity covers one record and one burst
+  overhead for each such entry and the record limit is not reached.
+- No word of a frame is left idle while an eligible entry has demand and
+  credit, except words that the 14-bit size of the entry's record, the
+  record limit or a burst overhead larger than the words left prevent it
+  from taking.
+- The worst build time is within ``24 * NUM_ALLOC + 512`` cycles when no
+  reports wait at the frame start.
+- Reports are taken at one per cycle into a FIFO with room.

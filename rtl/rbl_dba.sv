@@ -350,6 +350,7 @@ module rbl_dba
   logic [COUNT_W-1:0] publish_count;
   logic order_error;
   logic directed_placed;
+  logic directed_dropped;
 
   assign directed_in = '{
           kind: i_directed_kind,
@@ -405,7 +406,8 @@ module rbl_dba
       .o_publish           (publish),
       .o_publish_count     (publish_count),
       .o_order_error       (order_error),
-      .o_directed_placed   (directed_placed)
+      .o_directed_placed   (directed_placed),
+      .o_directed_dropped  (directed_dropped)
   );
 
   // ------------------------------------------------------------------------
@@ -440,43 +442,44 @@ module rbl_dba
       .NUM_ONU    (NUM_ONU),
       .MAP_RECORDS(MAP_RECORDS)
   ) u_regs (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_psel           (i_psel),
-      .i_penable        (i_penable),
-      .i_pwrite         (i_pwrite),
-      .i_paddr          (i_paddr),
-      .i_pwdata         (i_pwdata),
-      .i_pstrb          (i_pstrb),
-      .i_pprot          (i_pprot),
-      .o_prdata         (o_prdata),
-      .o_pready         (o_pready),
-      .o_pslverr        (o_pslverr),
-      .o_irq            (o_irq),
-      .o_enable         (enable),
-      .o_regs_cfg       (regs_cfg),
-      .o_sw_valid       (sw_valid),
-      .o_sw_write       (sw_write),
-      .o_sw_table       (sw_table),
-      .o_sw_index       (sw_index),
-      .o_sw_wdata       (sw_wdata),
-      .i_sw_done        (sw_done),
-      .i_sw_rdata       (sw_rdata),
-      .i_init_done      (init_done),
-      .i_build_busy     (build_busy),
-      .i_published      (published_any),
-      .i_last_seq       (last_seq),
-      .i_build_last     (build_last),
-      .i_build_worst    (build_worst),
-      .i_cnt_map        (publish),
-      .i_cnt_overrun    (overrun),
-      .i_cnt_report     (report_applied),
-      .i_cnt_stale      (report_stale),
-      .i_cnt_shortfall  (shortfall),
-      .i_cnt_record_cut (pass_record_cut),
-      .i_cnt_order_error(order_error),
-      .i_cnt_skipped    (skipped),
-      .i_cnt_directed   (directed_placed)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_psel                (i_psel),
+      .i_penable             (i_penable),
+      .i_pwrite              (i_pwrite),
+      .i_paddr               (i_paddr),
+      .i_pwdata              (i_pwdata),
+      .i_pstrb               (i_pstrb),
+      .i_pprot               (i_pprot),
+      .o_prdata              (o_prdata),
+      .o_pready              (o_pready),
+      .o_pslverr             (o_pslverr),
+      .o_irq                 (o_irq),
+      .o_enable              (enable),
+      .o_regs_cfg            (regs_cfg),
+      .o_sw_valid            (sw_valid),
+      .o_sw_write            (sw_write),
+      .o_sw_table            (sw_table),
+      .o_sw_index            (sw_index),
+      .o_sw_wdata            (sw_wdata),
+      .i_sw_done             (sw_done),
+      .i_sw_rdata            (sw_rdata),
+      .i_init_done           (init_done),
+      .i_build_busy          (build_busy),
+      .i_published           (published_any),
+      .i_last_seq            (last_seq),
+      .i_build_last          (build_last),
+      .i_build_worst         (build_worst),
+      .i_cnt_map             (publish),
+      .i_cnt_overrun         (overrun),
+      .i_cnt_report          (report_applied),
+      .i_cnt_stale           (report_stale),
+      .i_cnt_shortfall       (shortfall),
+      .i_cnt_record_cut      (pass_record_cut),
+      .i_cnt_order_error     (order_error),
+      .i_cnt_skipped         (skipped),
+      .i_cnt_directed        (directed_placed),
+      .i_cnt_directed_dropped(directed_dropped)
   );
 
 `ifndef SYNTHESIS

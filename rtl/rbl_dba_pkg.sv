@@ -189,18 +189,19 @@ package rbl_dba_pkg;
 
   // Event counters
   typedef enum logic [3:0] {
-    CNT_MAPS        = 4'd0,
-    CNT_OVERRUNS    = 4'd1,
-    CNT_REPORTS     = 4'd2,
-    CNT_STALE       = 4'd3,
-    CNT_SHORTFALL   = 4'd4,
-    CNT_RECORD_CUT  = 4'd5,
-    CNT_ORDER_ERROR = 4'd6,
-    CNT_SKIPPED     = 4'd7,
-    CNT_DIRECTED    = 4'd8
+    CNT_MAPS             = 4'd0,
+    CNT_OVERRUNS         = 4'd1,
+    CNT_REPORTS          = 4'd2,
+    CNT_STALE            = 4'd3,
+    CNT_SHORTFALL        = 4'd4,
+    CNT_RECORD_CUT       = 4'd5,
+    CNT_ORDER_ERROR      = 4'd6,
+    CNT_SKIPPED          = 4'd7,
+    CNT_DIRECTED         = 4'd8,
+    CNT_DIRECTED_DROPPED = 4'd9
   } counter_e;
 
-  localparam int NUM_COUNTERS = 9;
+  localparam int NUM_COUNTERS = 10;
 
   // Interrupt causes, bit positions of IRQ_STATUS
   localparam int IRQ_MAP = 0;
