@@ -1,0 +1,172 @@
+Rubellite-DBA design review
+===========================
+
+The plan of the allocation engine was reviewed before any design work by a
+reviewer who had no part in it and was given only the requirements and the
+plan (D1 to D5). Two more faults were found while the plan was written out as
+the specification (D6, D7), and a second reviewer, given the requirements and
+the specification, worked further cases through it (D8 to D18). Each row keeps
+the failing case, its severity, what we changed and the test or run that
+covers it. Test names are those of the block's regression list.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 33 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Surplus by deficit round robin with a small quantum under a budget of
+       8 passes: a non-assured entry takes all 8 passes at 256 words each,
+       best effort never runs, and 28,832 words of a 38,880-word frame stay
+       idle every map.
+     - high
+     - Per class one share pass from a serial divide of free capacity by the
+       class's weight sum, then one fill pass only when capacity and demand
+       remain. At most two passes a class, and the build bound is
+       ``24 * NUM_ALLOC + 512`` cycles.
+     - not yet tested
+   * - D2
+     - One awake ONU with 30,000 words of best-effort demand in a
+       38,880-word frame: the record size 30,001 wraps to 13,617 in its
+       14-bit field while the cursor moves 30,001 and ``G`` grows 30,000.
+     - high
+     - Every grant is held to 16,383 words less the DBRu words and the
+       payload already granted in the map, and a config write with larger
+       fixed words is refused.
+     - ``dba_grant_limit``
+   * - D3
+     - An empty map has no beat to read, so its buffer is never released and
+       the next build waits forever.
+     - high
+     - Every map starts with a header beat, and ``last`` is on the header of
+       an empty map.
+     - ``dba_empty_maps``
+   * - D4
+     - Maximum build, light load: about 183 reports arrive during the hold of
+       drain and pass 1, a 64-entry FIFO fills after 760 cycles, and the
+       upstream framer, which cannot pause an ONU, loses about 120 reports.
+       A build delayed by a slow framer stretched the hold further.
+     - high
+     - A deeper report FIFO behind the 1R1W wrapper (see D11 for its final
+       depth), and a map whose buffer is still being read is skipped and
+       counted, never delayed.
+     - ``dba_slow_framer``; reports at line rate not yet tested
+   * - D5
+     - 4,096 fixed words a frame and a last report of 40,000 words whose ONU
+       has gone silent: after 4,096 maps the 24-bit ``G - Gref`` wraps to 0
+       and the stale 40,000 words are granted again, every 0.512 s. Zeroing
+       ``G`` at a config change did the same at once.
+     - high
+     - Pass 1 clears a report once ``G - Gref`` reaches its occupancy, the
+       occupancy is clamped below ``2^24 - 2^15``, and ``G`` is never reset.
+     - not yet tested
+   * - D6
+     - An entry has a DBRu record in map ``s - 256`` and none in the maps
+       since that share its snapshot slot. A late or repeated report for map
+       ``s`` matches the slot's old tag ``s mod 256`` and takes a ``Gref``
+       256 maps old, so its demand is wrong.
+     - medium
+     - Layout writes slot ``m mod 8`` of every entry in every map, valid only
+       with a DBRu record, so a slot never holds a tag older than 8 maps.
+     - not yet tested
+   * - D7
+     - A report for the map just built is accepted before or after that map
+       is published, depending on the cycle in which the build ends. A
+       transaction-level model cannot tell which.
+     - low
+     - A report is in the window only when ``(m - s) mod 256`` is 2 to 7,
+       which never depends on the publish cycle. D15 records its cost.
+     - not yet tested
+   * - D8
+     - 64 ONUs with one best-effort entry each, weight 1: the share of 607.5
+       words leaves out the 64-word burst overhead of every new burst, the
+       share pass runs out after 57 entries, and the last six entries in
+       visit order go 192 maps in a row without surplus (25 % of the class
+       average over 256 maps).
+     - high
+     - Pass 1 forms a burst reserve per class (overhead and PLOAMu words of
+       every ONU with an eligible entry and no record yet), and the share is
+       taken from the free capacity less that reserve.
+     - not yet tested
+   * - D9
+     - A quiet window of 40,000 words in a 38,880-word frame heads the
+       directed queue. It never fits, the queue fills behind it, and ranging
+       stops until reset.
+     - high
+     - A request whose cost alone exceeds ``FRAME_WORDS`` leaves the queue
+       unplaced and counts ``CNT_DIRECTED_DROPPED``.
+     - not yet tested
+   * - D10
+     - A directed allocation with the PLOAMu flag was charged no PLOAMu words,
+       so its PLOAMu field overlapped the burst before it, or the previous
+       upstream frame.
+     - high
+     - A directed allocation with PLOAMu set starts after the overhead and
+       the PLOAMu words and is charged both.
+     - not yet tested
+   * - D11
+     - Maximum build, 512 DBRu-only records of 2 words in each of two maps,
+       placed at the end of one upstream frame and the start of the next:
+       about 836 reports arrive during one hold and a FIFO of
+       ``MAP_RECORDS + 64`` loses about 260.
+     - high
+     - The report FIFO holds ``2 * MAP_RECORDS + 64`` reports.
+     - not yet tested
+   * - D12
+     - With the report unit applying one report every two cycles, a full
+       FIFO at the frame start needs a drain longer than the 512 cycles the
+       build bound allows for it.
+     - medium
+     - The specification states the drain rate and the bound
+       ``24 * NUM_ALLOC + 512 + 2 * R`` for ``R`` waiting reports. The bound
+       of the targets applies when none wait. A faster drain is not built.
+     - not yet tested
+   * - D13
+     - Entry 7 is rewritten from Alloc-ID 1030 of ONU 3 to Alloc-ID 2000 of
+       ONU 9 while a report of 40,000 words is live. The new allocation is
+       granted data it never reported, and an in-flight report of ONU 3
+       matches its snapshot.
+     - medium
+     - A config write that changes the Alloc-ID or ONU clears the entry's
+       report and its eight snapshot slots.
+     - not yet tested
+   * - D14
+     - The targets "no idle word", "no map without surplus" and "no
+       over-grant" cannot hold as written: the 14-bit record size, the record
+       limit, the burst overhead and non-reporting entries defeat them.
+     - medium
+     - The specification's targets state their conditions.
+     - not yet tested
+   * - D15
+     - Builds pause after map 9, and the ONUs' reports for map 9 arrive: with
+       ``d = 1`` they are stale, although map 9 was published and sent.
+     - medium
+     - Kept, for D7's reason. The ONU's next report restores its demand, and
+       the specification says so.
+     - not yet tested
+   * - D16
+     - Zero-size records (a forced-wake record, or DBRU_WORDS 0) share a start
+       with the next record, which a property of increasing starts forbids.
+     - low
+     - Starts are non-decreasing, and each record ends at or before the next
+       one's start.
+     - not yet tested
+   * - D17
+     - A frame start in the cycle a map is published had no defined outcome.
+     - low
+     - The build still counts as running in its publish cycle, so that frame
+       start is an overrun.
+     - not yet tested
+   * - D18
+     - The specification and the interface named the report and ONU-event
+       ready ports differently.
+     - low
+     - The specification uses the interface's names.
+     - document only
