@@ -63,7 +63,8 @@ module rbl_dba_regs
     input logic i_cnt_record_cut,
     input logic i_cnt_order_error,
     input logic i_cnt_skipped,
-    input logic i_cnt_directed
+    input logic i_cnt_directed,
+    input logic i_cnt_directed_dropped
 );
 
   localparam int DATA_W = 32;
@@ -437,6 +438,7 @@ module rbl_dba_regs
   assign events[CNT_ORDER_ERROR] = i_cnt_order_error;
   assign events[CNT_SKIPPED] = i_cnt_skipped;
   assign events[CNT_DIRECTED] = i_cnt_directed;
+  assign events[CNT_DIRECTED_DROPPED] = i_cnt_directed_dropped;
 
   assign access_counter = COUNTER_IDX_W'(access_word_r - COUNTER_WORD);
   assign counter_hit = access_word_r >= COUNTER_WORD

@@ -87,46 +87,46 @@ module rbl_dba_tables
   // Software command. The register block holds the command fields from the
   // request to the done pulse. A request seen in the first cycle of a build was
   // accepted before its frame start, so it is taken and run before pass 1.
+  //
+  // A read takes one slot A access. A config write first reads the old entry
+  // in slot A and writes the new one in the slot B after it. When the write
+  // moves the entry to another Alloc-ID or ONU, we then clear its eight
+  // snapshot slots and last its report, all in slot A. The report unit reads a
+  // snapshot in slot B and writes the report two cycles later, so clearing the
+  // report after every snapshot also removes a report that passed its lookup
+  // just before the snapshots went.
+  typedef enum logic [1:0] {
+    SW_ACCESS,
+    SW_COMPARE,
+    SW_CLEAR
+  } sw_step_e;
+
+  localparam int CLEAR_W = SNAP_SLOT_W + 1;
+
   logic busy_prev_r;
   logic sw_take;
   logic sw_active_r;
-  logic sw_go;
-  logic sw_go_r;
-  logic sw_read;
+  sw_step_e sw_step_r;
+  logic sw_done_r;
+  logic [CLEAR_W-1:0] clear_count_r;
+  logic sw_access;
   logic sw_write;
+  logic sw_moved;
+  logic sw_clear;
+  logic sw_snap_clear;
+  logic sw_rep_clear;
   logic [ALLOC_W-1:0] sw_entry;
+  config_t sw_config;
 
   assign sw_take = i_sw_valid && !sw_active_r && init_done_r && !(i_build_busy && busy_prev_r);
-  assign sw_go = sw_active_r && !sw_go_r && (i_sw_write ? i_slot == SLOT_B : i_slot == SLOT_A);
-  assign sw_read = sw_go && !i_sw_write;
-  assign sw_write = sw_go && i_sw_write && i_sw_table == TABLE_CONFIG;
+  assign sw_access = sw_active_r && !sw_done_r && sw_step_r == SW_ACCESS && i_slot == SLOT_A;
+  assign sw_write = sw_active_r && sw_step_r == SW_COMPARE;
+  assign sw_clear = sw_active_r && !sw_done_r && sw_step_r == SW_CLEAR && i_slot == SLOT_A;
+  assign sw_snap_clear = sw_clear && !clear_count_r[SNAP_SLOT_W];
+  assign sw_rep_clear = sw_clear && clear_count_r[SNAP_SLOT_W];
   assign sw_entry = i_sw_index[ALLOC_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_prev_r <= 1'b0;
-      sw_active_r <= 1'b0;
-      sw_go_r     <= 1'b0;
-    end else begin
-      busy_prev_r <= i_build_busy;
-      sw_go_r     <= sw_go;
-      if (sw_take) begin
-        sw_active_r <= 1'b1;
-      end else if (sw_go_r) begin
-        sw_active_r <= 1'b0;
-      end
-    end
-  end
-
-  // Config RAM: build and software reads in slot A, software writes in slot B
-  logic cfg_en;
-  logic cfg_we;
-  logic [ALLOC_W-1:0] cfg_addr;
-  config_t cfg_wdata;
-  config_t sw_config;
-  logic sw_cfg_read;
-
-  assign sw_cfg_read = sw_read && i_sw_table == TABLE_CONFIG;
+  assign sw_moved = o_cfg_rd_data.alloc_id != sw_config.alloc_id
+      || o_cfg_rd_data.onu != sw_config.onu;
 
   // Reserved config bits are not stored
   always_comb begin
@@ -136,6 +136,55 @@ module rbl_dba_tables
     sw_config.reserved2 = '0;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_prev_r <= 1'b0;
+      sw_active_r <= 1'b0;
+      sw_step_r <= SW_ACCESS;
+      sw_done_r <= 1'b0;
+      clear_count_r <= '0;
+    end else begin
+      busy_prev_r <= i_build_busy;
+      sw_done_r   <= 1'b0;
+      if (sw_take) begin
+        sw_active_r <= 1'b1;
+        sw_step_r <= SW_ACCESS;
+        clear_count_r <= '0;
+      end
+      if (sw_done_r) begin
+        sw_active_r <= 1'b0;
+      end
+      if (sw_access) begin
+        if (i_sw_write) begin
+          sw_step_r <= SW_COMPARE;
+        end else begin
+          sw_done_r <= 1'b1;
+        end
+      end
+      if (sw_write) begin
+        if (sw_moved) begin
+          sw_step_r <= SW_CLEAR;
+        end else begin
+          sw_done_r <= 1'b1;
+        end
+      end
+      if (sw_clear) begin
+        clear_count_r <= clear_count_r + 1'b1;
+        if (sw_rep_clear) begin
+          sw_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Config RAM: build and software reads in slot A, software writes in slot B
+  logic cfg_en;
+  logic cfg_we;
+  logic [ALLOC_W-1:0] cfg_addr;
+  config_t cfg_wdata;
+  logic sw_cfg_read;
+
+  assign sw_cfg_read = sw_access && (i_sw_write || i_sw_table == TABLE_CONFIG);
   assign cfg_en = init_entry || i_cfg_rd_en || sw_cfg_read || sw_write;
   assign cfg_we = init_entry || sw_write;
   assign cfg_wdata = init_walk ? '0 : sw_config;
@@ -143,7 +192,7 @@ module rbl_dba_tables
   always_comb begin
     if (init_walk) begin
       cfg_addr = init_addr;
-    end else if (sw_go) begin
+    end else if (sw_cfg_read || sw_write) begin
       cfg_addr = sw_entry;
     end else begin
       cfg_addr = i_cfg_rd_addr;
@@ -171,7 +220,7 @@ module rbl_dba_tables
   state_t state_wdata;
   logic sw_state_read;
 
-  assign sw_state_read = sw_read && i_sw_table == TABLE_STATE;
+  assign sw_state_read = sw_access && !i_sw_write && i_sw_table == TABLE_STATE;
   assign state_en = init_entry || i_state_rd_en || i_state_wr_en || sw_state_read;
   assign state_we = init_entry || i_state_wr_en;
   assign state_wdata = init_walk ? STATE_INIT : i_state_wr_data;
@@ -179,7 +228,7 @@ module rbl_dba_tables
   always_comb begin
     if (init_walk) begin
       state_addr = init_addr;
-    end else if (sw_go) begin
+    end else if (sw_state_read) begin
       state_addr = sw_entry;
     end else if (i_slot == SLOT_B) begin
       state_addr = i_state_wr_addr;
@@ -232,15 +281,15 @@ module rbl_dba_tables
   report_t rep_wdata;
   logic sw_rep_read;
 
-  assign sw_rep_read = sw_read && i_sw_table == TABLE_REPORT;
-  assign rep_en = init_entry || i_rep_rd_en || i_rep_wr_en || sw_rep_read;
-  assign rep_we = init_entry || i_rep_wr_en;
-  assign rep_wdata = init_walk ? '0 : i_rep_wr_data;
+  assign sw_rep_read = sw_access && !i_sw_write && i_sw_table == TABLE_REPORT;
+  assign rep_en = init_entry || i_rep_rd_en || i_rep_wr_en || sw_rep_read || sw_rep_clear;
+  assign rep_we = init_entry || i_rep_wr_en || sw_rep_clear;
+  assign rep_wdata = (init_walk || sw_rep_clear) ? '0 : i_rep_wr_data;
 
   always_comb begin
     if (init_walk) begin
       rep_addr = init_addr;
-    end else if (sw_go) begin
+    end else if (sw_rep_read || sw_rep_clear) begin
       rep_addr = sw_entry;
     end else if (i_slot == SLOT_B) begin
       rep_addr = i_rep_wr_addr;
@@ -269,16 +318,18 @@ module rbl_dba_tables
   snapshot_t snap_wdata;
   logic sw_snap_read;
 
-  assign sw_snap_read = sw_read && i_sw_table == TABLE_SNAPSHOT;
-  assign snap_en = init_walk || i_snap_wr_en || i_snap_rd_en || sw_snap_read;
-  assign snap_we = init_walk || i_snap_wr_en;
-  assign snap_wdata = init_walk ? '0 : i_snap_wr_data;
+  assign sw_snap_read = sw_access && !i_sw_write && i_sw_table == TABLE_SNAPSHOT;
+  assign snap_en = init_walk || i_snap_wr_en || i_snap_rd_en || sw_snap_read || sw_snap_clear;
+  assign snap_we = init_walk || i_snap_wr_en || sw_snap_clear;
+  assign snap_wdata = (init_walk || sw_snap_clear) ? '0 : i_snap_wr_data;
 
   always_comb begin
     if (init_walk) begin
       snap_addr = init_count_r;
-    end else if (sw_go) begin
+    end else if (sw_snap_read) begin
       snap_addr = i_sw_index;
+    end else if (sw_snap_clear) begin
+      snap_addr = {sw_entry, clear_count_r[SNAP_SLOT_W-1:0]};
     end else if (i_slot == SLOT_B) begin
       snap_addr = i_snap_rd_addr;
     end else begin
@@ -308,7 +359,7 @@ module rbl_dba_tables
     endcase
   end
 
-  assign o_sw_done   = sw_go_r;
+  assign o_sw_done   = sw_done_r;
   assign o_sw_idle   = !sw_active_r && !sw_take;
   assign o_init_done = init_done_r;
 
@@ -333,20 +384,28 @@ module rbl_dba_tables
   else $error("slot B request in slot A");
 
   // Nothing but the walk uses the tables before it is done
-  assert property (init_walk |-> !build_reads_a && !build_writes_b && !sw_go)
+  assert property (init_walk |-> !build_reads_a && !build_writes_b && !sw_active_r)
   else $error("table request during the init walk");
 
   // A software access meets no other request of its RAM
-  assert property (sw_go |-> !i_cfg_rd_en && !i_state_rd_en && !i_state_wr_en && !i_rep_rd_en
-                   && !i_rep_wr_en && !i_snap_wr_en && !i_snap_rd_en)
-  else $error("software access meets a unit request");
+  assert property (sw_cfg_read || sw_write |-> !i_cfg_rd_en)
+  else $error("software config access meets a build read");
+
+  assert property (sw_state_read |-> !i_state_rd_en && !i_state_wr_en)
+  else $error("software state read meets a build access");
+
+  assert property (sw_rep_read || sw_rep_clear |-> !i_rep_rd_en && !i_rep_wr_en)
+  else $error("software report access meets a unit access");
+
+  assert property (sw_snap_read || sw_snap_clear |-> !i_snap_wr_en && !i_snap_rd_en)
+  else $error("software snapshot access meets a unit access");
 
   // Only config is written by software, within range
-  assert property (sw_go && i_sw_write |-> i_sw_table == TABLE_CONFIG
+  assert property (sw_active_r && i_sw_write |-> i_sw_table == TABLE_CONFIG
                    && 32'(i_sw_index) < NUM_ALLOC)
   else $error("refused software write reached the tables");
 
-  assert property (sw_go && i_sw_table != TABLE_SNAPSHOT |-> 32'(i_sw_index) < NUM_ALLOC)
+  assert property (sw_active_r && i_sw_table != TABLE_SNAPSHOT |-> 32'(i_sw_index) < NUM_ALLOC)
   else $error("software index out of range");
 
   // The command fields hold while the command is in flight

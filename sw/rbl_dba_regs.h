@@ -111,7 +111,8 @@
 #define RBL_DBA_CNT_ORDER_ERROR         6u
 #define RBL_DBA_CNT_SKIPPED             7u
 #define RBL_DBA_CNT_DIRECTED            8u
-#define RBL_DBA_NUM_COUNTERS            9u
+#define RBL_DBA_CNT_DIRECTED_DROPPED    9u
+#define RBL_DBA_NUM_COUNTERS            10u
 
 /* Tables in TBL_CMD.TABLE */
 #define RBL_DBA_TABLE_CONFIG            0u

@@ -46,43 +46,44 @@ module rbl_dba_regs_tb
       .NUM_ONU    (NUM_ONU),
       .MAP_RECORDS(MAP_RECORDS)
   ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_psel           (psel),
-      .i_penable        (penable),
-      .i_pwrite         (pwrite),
-      .i_paddr          (paddr),
-      .i_pwdata         (pwdata),
-      .i_pstrb          (pstrb),
-      .i_pprot          (3'b000),
-      .o_prdata         (prdata),
-      .o_pready         (pready),
-      .o_pslverr        (pslverr),
-      .o_irq            (irq),
-      .o_enable         (enable),
-      .o_regs_cfg       (regs_cfg),
-      .o_sw_valid       (sw_valid),
-      .o_sw_write       (sw_write),
-      .o_sw_table       (sw_table),
-      .o_sw_index       (sw_index),
-      .o_sw_wdata       (sw_wdata),
-      .i_sw_done        (sw_done),
-      .i_sw_rdata       (sw_rdata),
-      .i_init_done      (init_done),
-      .i_build_busy     (build_busy),
-      .i_published      (published),
-      .i_last_seq       (last_seq),
-      .i_build_last     (build_last),
-      .i_build_worst    (build_worst),
-      .i_cnt_map        (events[0]),
-      .i_cnt_overrun    (events[1]),
-      .i_cnt_report     (events[2]),
-      .i_cnt_stale      (events[3]),
-      .i_cnt_shortfall  (events[4]),
-      .i_cnt_record_cut (events[5]),
-      .i_cnt_order_error(events[6]),
-      .i_cnt_skipped    (events[7]),
-      .i_cnt_directed   (events[8])
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_psel                (psel),
+      .i_penable             (penable),
+      .i_pwrite              (pwrite),
+      .i_paddr               (paddr),
+      .i_pwdata              (pwdata),
+      .i_pstrb               (pstrb),
+      .i_pprot               (3'b000),
+      .o_prdata              (prdata),
+      .o_pready              (pready),
+      .o_pslverr             (pslverr),
+      .o_irq                 (irq),
+      .o_enable              (enable),
+      .o_regs_cfg            (regs_cfg),
+      .o_sw_valid            (sw_valid),
+      .o_sw_write            (sw_write),
+      .o_sw_table            (sw_table),
+      .o_sw_index            (sw_index),
+      .o_sw_wdata            (sw_wdata),
+      .i_sw_done             (sw_done),
+      .i_sw_rdata            (sw_rdata),
+      .i_init_done           (init_done),
+      .i_build_busy          (build_busy),
+      .i_published           (published),
+      .i_last_seq            (last_seq),
+      .i_build_last          (build_last),
+      .i_build_worst         (build_worst),
+      .i_cnt_map             (events[0]),
+      .i_cnt_overrun         (events[1]),
+      .i_cnt_report          (events[2]),
+      .i_cnt_stale           (events[3]),
+      .i_cnt_shortfall       (events[4]),
+      .i_cnt_record_cut      (events[5]),
+      .i_cnt_order_error     (events[6]),
+      .i_cnt_skipped         (events[7]),
+      .i_cnt_directed        (events[8]),
+      .i_cnt_directed_dropped(events[9])
   );
 
   string test_name;
@@ -116,7 +117,7 @@ module rbl_dba_regs_tb
   localparam int A_COUNTER0 = 'h080;
 
   // Cause bit of each counter, -1 where it has none
-  int cause_of_counter[NUM_COUNTERS] = '{0, 1, -1, 6, 3, 4, 5, 2, -1};
+  int cause_of_counter[NUM_COUNTERS] = '{0, 1, -1, 6, 3, 4, 5, 2, -1, -1};
 
   // Counter events to drive in the access cycle of the next transfer
   logic [NUM_COUNTERS-1:0] access_events = '0;
@@ -222,7 +223,7 @@ module rbl_dba_regs_tb
         'h05C,
         'h06C,
         'h07C,
-        'h0A4,
+        'h0A8,
         'h0FC,
         'hFFC
     };

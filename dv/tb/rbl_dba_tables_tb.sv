@@ -341,6 +341,38 @@ module rbl_dba_tables_tb
     end
     check_all_by_software("after build writes");
 
+    // A config write that moves an entry to another Alloc-ID or ONU clears its
+    // report and snapshots; one that keeps both leaves them
+    for (int i = 0; i < 2 * NUM_ALLOC; i++) begin
+      int e;
+      logic [CONFIG_W-1:0] written;
+      e = $urandom_range(NUM_ALLOC - 1);
+      written = random_wide();
+      if ($urandom_range(1)) begin
+        written[13:0]  = cfg_model[e][13:0];
+        written[23:16] = cfg_model[e][23:16];
+      end else if ($urandom_range(1)) begin
+        written[13:0] = cfg_model[e][13:0];
+      end else if ($urandom_range(1)) begin
+        written[23:16] = cfg_model[e][23:16];
+      end
+      if (written[13:0] != cfg_model[e][13:0] || written[23:16] != cfg_model[e][23:16]) begin
+        rep_model[e] = '0;
+        for (int k = 0; k < SNAP_SLOTS; k++) snap_model[e*SNAP_SLOTS+k] = '0;
+      end
+      sw_command(1'b1, TABLE_CONFIG, e, written, data);
+      cfg_model[e] = written & ~CONFIG_RESERVED;
+      // Refill some entries so that later clears have something to remove
+      e = $urandom_range(NUM_ALLOC - 1);
+      rep_model[e] = report_t'(random_wide());
+      build_report_write(e, rep_model[e]);
+      for (int k = 0; k < SNAP_SLOTS; k++) begin
+        snap_model[e*SNAP_SLOTS+k] = snapshot_t'(random_wide());
+        snapshot_write(e * SNAP_SLOTS + k, snap_model[e*SNAP_SLOTS+k]);
+      end
+    end
+    check_all_by_software("after moving config writes");
+
     // A command raised during a build waits for its end
     @(posedge clk);
     #1 build_busy = 1'b1;

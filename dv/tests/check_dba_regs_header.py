@@ -95,6 +95,7 @@ DOC_COUNTERS = {
     "order errors": "CNT_ORDER_ERROR",
     "skipped": "CNT_SKIPPED",
     "directed": "CNT_DIRECTED",
+    "dropped": "CNT_DIRECTED_DROPPED",
 }
 DOC_CAUSES = {
     "map": "IRQ_MAP",
