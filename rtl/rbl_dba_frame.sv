@@ -290,9 +290,12 @@ module rbl_dba_frame
   assert property (o_build_start |-> chosen_free_r)
   else $error("build started into a buffer that is not free");
 
-  // The build keeps to its bound
-  assert property (busy |-> cycles_r <= BUILD_CYC_W'(24 * NUM_ALLOC + 512))
-  else $error("build over %0d cycles", 24 * NUM_ALLOC + 512);
+  // The build keeps to its bound. The drain adds two cycles a waiting report,
+  // so the check allows for a full report FIFO of the largest build.
+  localparam int BUILD_BOUND = 24 * NUM_ALLOC + 512 + 2 * (2 * MAX_RECORDS + 64);
+
+  assert property (busy |-> 32'(cycles_r) <= BUILD_BOUND)
+  else $error("build over %0d cycles", BUILD_BOUND);
 
   // Hold covers the build start up to the end of pass 1
   assert property (o_build_start |-> o_hold)
