@@ -30,6 +30,10 @@ define ELAB_BUILD
 	$(GATESYN) lint --top rbl_psm --rules chip --no-latches -F rtl/rbl_psm_$(1).f
 endef
 
+define ELAB_DBA_BUILD
+	$(GATESYN) lint --top rbl_dba --rules chip --no-latches -F rtl/rbl_dba_$(1).f
+endef
+
 # Synthesis of the default build for ASAP7 at the slow corner
 ASAP7_SLOW_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7,$(shell \
 	$(MAKE) -s -f $(FLOW_HOME)/platforms/asap7/config.mk -f tools/print.mk \
