@@ -11,7 +11,7 @@
 #define OCC_CLAMP ((1u << 24) - (1u << 15) - 1u)
 #define NO_REPORT_DEMAND 0xFFFFFFu
 #define NUM_CLASSES 5
-#define NUM_COUNTERS 9
+#define NUM_COUNTERS 10
 #define NUM_PROFILES 4
 #define SNAP_SLOTS 8
 #define DIRECTED_DEPTH 8
@@ -29,7 +29,8 @@ enum {
   CNT_RECORD_CUT = 5,
   CNT_ORDER_ERROR = 6,
   CNT_SKIPPED = 7,
-  CNT_DIRECTED = 8
+  CNT_DIRECTED = 8,
+  CNT_DIRECTED_DROPPED = 9
 };
 
 /* Interrupt causes */
@@ -171,6 +172,16 @@ typedef struct {
   uint32_t size;
   int shortfall;
   int eligible_end;
+  int reporting;
+  int surplus_class;
+  int weight;
+  int eligible_start;
+  int service_due;
+  uint32_t assured_credit;
+  uint32_t max_credit;
+  uint32_t max_credit_left;
+  uint32_t over_grant;
+  int blocked;
 } entry_stat_t;
 
 typedef struct {
@@ -184,12 +195,34 @@ typedef struct {
   uint32_t free_end;
   uint32_t idle;
   int eligible_left;
+  int directed_dropped;
+  uint32_t dropped_words;
+  uint32_t idle_reason;
   uint32_t events[NUM_COUNTERS];
   uint32_t class_weight[NUM_CLASSES + 1];
   uint32_t class_share[NUM_CLASSES + 1];
   uint32_t class_surplus[NUM_CLASSES + 1];
   uint32_t class_free[NUM_CLASSES + 1];
+  uint32_t class_reserve[NUM_CLASSES + 1];
+  uint32_t class_eligible[NUM_CLASSES + 1];
+  uint32_t class_need[NUM_CLASSES + 1];
+  uint32_t class_record_cut[NUM_CLASSES + 1];
+  uint32_t class_overhead[NUM_CLASSES + 1];
 } map_stat_t;
+
+/* Per-map figures of the last RBL_DBA_WINDOW maps, with their running sums */
+typedef struct {
+  int count;
+  int position;
+  uint32_t *entry_surplus;
+  uint8_t *entry_saturated;
+  uint32_t class_surplus[RBL_DBA_WINDOW][NUM_CLASSES + 1];
+  uint32_t class_free[RBL_DBA_WINDOW][NUM_CLASSES + 1];
+  uint32_t *entry_surplus_sum;
+  uint32_t *entry_saturated_sum;
+  uint32_t class_surplus_sum[NUM_CLASSES + 1];
+  uint32_t class_free_sum[NUM_CLASSES + 1];
+} window_t;
 
 /* Register values taken at build start */
 typedef struct {
@@ -244,6 +277,7 @@ typedef struct {
   /* reports that may still wait in the FIFO */
   int reports_applied_open;
   int reports_stale_open;
+  int *report_open;
 
   /* table command that may still be busy, and one waiting for a build */
   int cmd_open;
@@ -251,6 +285,7 @@ typedef struct {
   int cmd_open_refused;
   int cmd_deferred;
   int cmd_racing;
+  int cmd_moved_entry;
   uint32_t cmd_word;
   uint32_t tbl_data_unknown;
 
@@ -270,9 +305,11 @@ typedef struct {
   int *onu_has_record;
   int *onu_placed;
   int *onu_ploamu_placed;
+  int *onu_reserved;
 
   entry_stat_t *entry_stat;
   map_stat_t map_stat;
+  window_t *window;
 
   char message[768];
 } model_t;
@@ -324,7 +361,15 @@ void *rbl_dba_model_new(int num_alloc, int num_onu, int map_records, int g_start
   m->onu_has_record = (int *)calloc((size_t)num_onu, sizeof(int));
   m->onu_placed = (int *)calloc((size_t)num_onu, sizeof(int));
   m->onu_ploamu_placed = (int *)calloc((size_t)num_onu, sizeof(int));
+  m->onu_reserved = (int *)calloc((size_t)num_onu, sizeof(int));
+  m->report_open = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->entry_stat = (entry_stat_t *)calloc((size_t)num_alloc, sizeof(entry_stat_t));
+  m->window = (window_t *)calloc(1, sizeof(window_t));
+  m->window->entry_surplus =
+      (uint32_t *)calloc((size_t)num_alloc * RBL_DBA_WINDOW, sizeof(uint32_t));
+  m->window->entry_saturated = (uint8_t *)calloc((size_t)num_alloc * RBL_DBA_WINDOW, 1);
+  m->window->entry_surplus_sum = (uint32_t *)calloc((size_t)num_alloc, sizeof(uint32_t));
+  m->window->entry_saturated_sum = (uint32_t *)calloc((size_t)num_alloc, sizeof(uint32_t));
   for (buffer = 0; buffer < 2; buffer++) {
     m->maps[buffer].records = (uint64_t *)calloc((size_t)map_records + 1, sizeof(uint64_t));
   }
@@ -344,10 +389,32 @@ void rbl_dba_model_free(void *handle) {
   free(m->onu_has_record);
   free(m->onu_placed);
   free(m->onu_ploamu_placed);
+  free(m->onu_reserved);
+  free(m->report_open);
   free(m->entry_stat);
+  free(m->window->entry_surplus);
+  free(m->window->entry_saturated);
+  free(m->window->entry_surplus_sum);
+  free(m->window->entry_saturated_sum);
+  free(m->window);
   free(m->maps[0].records);
   free(m->maps[1].records);
   free(m);
+}
+
+static void clear_window(model_t *m) {
+  window_t *w = m->window;
+  size_t slots = (size_t)m->num_alloc * RBL_DBA_WINDOW;
+  memset(w->entry_surplus, 0, slots * sizeof(uint32_t));
+  memset(w->entry_saturated, 0, slots);
+  memset(w->entry_surplus_sum, 0, (size_t)m->num_alloc * sizeof(uint32_t));
+  memset(w->entry_saturated_sum, 0, (size_t)m->num_alloc * sizeof(uint32_t));
+  memset(w->class_surplus, 0, sizeof(w->class_surplus));
+  memset(w->class_free, 0, sizeof(w->class_free));
+  memset(w->class_surplus_sum, 0, sizeof(w->class_surplus_sum));
+  memset(w->class_free_sum, 0, sizeof(w->class_free_sum));
+  w->count = 0;
+  w->position = 0;
 }
 
 void rbl_dba_model_reset(void *handle) {
@@ -364,6 +431,7 @@ void rbl_dba_model_reset(void *handle) {
   memset(m->onu, 0, (size_t)m->num_onu * sizeof(onu_t));
   memset(m->entry_stat, 0, (size_t)m->num_alloc * sizeof(entry_stat_t));
   memset(&m->map_stat, 0, sizeof(m->map_stat));
+  clear_window(m);
 
   m->directed_head = 0;
   m->directed_count = 0;
@@ -393,11 +461,13 @@ void rbl_dba_model_reset(void *handle) {
   m->pend_irq = 0;
   m->reports_applied_open = 0;
   m->reports_stale_open = 0;
+  memset(m->report_open, 0, (size_t)m->num_alloc * sizeof(int));
   m->cmd_open = 0;
   m->cmd_open_read = 0;
   m->cmd_open_refused = 0;
   m->cmd_deferred = 0;
   m->cmd_racing = 0;
+  m->cmd_moved_entry = -1;
   m->cmd_word = 0;
   m->tbl_data_unknown = 0;
   m->counter_unsure = 0;
@@ -438,6 +508,18 @@ static int reports_open(const model_t *m) {
   return m->reports_applied_open || m->reports_stale_open;
 }
 
+/* The design may have applied the report or found it stale, so the report
+   counters and the stale cause stay open until their next settled clear. */
+static void reports_race_move(model_t *m) {
+  m->counter_unsure |= (1u << CNT_REPORTS) | (1u << CNT_STALE);
+  m->irq_unsure |= 1u << IRQ_STALE;
+}
+
+static void clear_report_and_snapshots(model_t *m, uint32_t index) {
+  memset(&m->report[index], 0, sizeof(report_t));
+  memset(&m->snapshot[index * SNAP_SLOTS], 0, SNAP_SLOTS * sizeof(snapshot_t));
+}
+
 static int command_refused(const model_t *m, uint32_t word) {
   int write = (int)(word & 1u);
   int table = (int)((word >> 4) & 3u);
@@ -466,8 +548,18 @@ static void run_command(model_t *m, uint32_t word) {
 
   if (write) {
     config_t *c = &m->config[index];
-    c->alloc_id = m->tbl_data[0] & 0x3FFFu;
-    c->onu = (m->tbl_data[0] >> 16) & 0xFFu;
+    uint32_t alloc_id = m->tbl_data[0] & 0x3FFFu;
+    uint32_t onu = (m->tbl_data[0] >> 16) & 0xFFu;
+
+    /* entry moved to another allocation */
+    if (alloc_id != c->alloc_id || onu != c->onu) {
+      clear_report_and_snapshots(m, index);
+      m->cmd_moved_entry = (int)index;
+      if (m->report_open[index]) reports_race_move(m);
+    }
+
+    c->alloc_id = alloc_id;
+    c->onu = onu;
     c->surplus_class = (m->tbl_data[0] >> 24) & 7u;
     c->reporting = (m->tbl_data[0] >> 30) & 1u;
     c->enable = (m->tbl_data[0] >> 31) & 1u;
@@ -510,6 +602,7 @@ static void run_command(model_t *m, uint32_t word) {
 
 static void start_command(model_t *m, uint32_t word) {
   m->cmd_open = 1;
+  m->cmd_moved_entry = -1;
   m->cmd_open_read = !(word & 1u);
   m->cmd_racing = reports_open(m);
   if (!m->init_done || m->build_open) {
@@ -555,6 +648,7 @@ void rbl_dba_model_quiet(void *handle) {
   if (m->init_done) run_deferred(m);
   m->reports_applied_open = 0;
   m->reports_stale_open = 0;
+  memset(m->report_open, 0, (size_t)m->num_alloc * sizeof(int));
   if (!m->cmd_deferred) m->cmd_open = 0;
 }
 
@@ -734,6 +828,8 @@ void rbl_dba_model_report(void *handle, int entry, int seq, unsigned occupancy) 
   int distance = (next_map - (seq & 0xFF)) & 0xFF;
   int stale = 0;
 
+  if (m->cmd_open && m->cmd_moved_entry == entry) reports_race_move(m);
+
   if (entry < 0 || entry >= m->num_alloc) {
     stale = 1;
   } else if (distance < WINDOW_MIN || distance > WINDOW_MAX || distance > m->builds) {
@@ -756,6 +852,7 @@ void rbl_dba_model_report(void *handle, int entry, int seq, unsigned occupancy) 
       m->snapshot[entry * SNAP_SLOTS + (seq & (SNAP_SLOTS - 1))].grant_count;
   count_event(m, CNT_REPORTS, 1);
   m->reports_applied_open = 1;
+  m->report_open[entry] = 1;
 }
 
 void rbl_dba_model_onu_event(void *handle, int index, int event, int profile) {
@@ -847,30 +944,38 @@ static void directed_step(build_t *b) {
   model_t *m = b->m;
   uint32_t cursor = 0;
   int taken = 0;
+  int dropped = 0;
 
   while (m->directed_count > 0) {
     const directed_t *d = &m->directed[m->directed_head];
     uint32_t size = min_u32(d->words, GRANT_MAX);
-    uint32_t overhead = b->cfg.overhead[d->profile];
-    uint32_t cost = d->kind ? d->words : overhead + size;
-    if (cursor + cost > b->cfg.frame_words) break;
-    if (!d->kind && b->records >= m->map_records) break;
-    if (!d->kind) {
-      b->map->records[b->map->count++] =
-          pack_record(d->alloc_id, cursor + overhead, size, d->dbru, d->ploamu, d->fwi,
-                      d->profile);
-      b->records++;
+    uint32_t lead = b->cfg.overhead[d->profile] + (d->ploamu ? b->cfg.ploamu_words : 0);
+    uint32_t cost = d->kind ? d->words : lead + size;
+    int never_fits = cost > b->cfg.frame_words;
+
+    if (!never_fits) {
+      if (cursor + cost > b->cfg.frame_words) break;
+      if (!d->kind && b->records >= m->map_records) break;
+      if (!d->kind) {
+        b->map->records[b->map->count++] =
+            pack_record(d->alloc_id, cursor + lead, size, d->dbru, d->ploamu, d->fwi, d->profile);
+        b->records++;
+      }
+      cursor += cost;
+      taken++;
+    } else {
+      dropped++;
     }
-    cursor += cost;
-    taken++;
     m->directed_head = (m->directed_head + 1) % DIRECTED_DEPTH;
     m->directed_count--;
   }
 
   b->events[CNT_DIRECTED] += (uint32_t)taken;
+  b->events[CNT_DIRECTED_DROPPED] += (uint32_t)dropped;
   b->free = b->cfg.frame_words - cursor;
   m->map_stat.directed_words = cursor;
   m->map_stat.directed_taken = taken;
+  m->map_stat.directed_dropped = dropped;
 }
 
 static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES + 1]) {
@@ -911,6 +1016,8 @@ static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES +
   /* credits */
   s->assured_credit = min_u32(s->assured_credit + c->assured_rate, c->assured_bucket);
   s->max_credit = min_u32(s->max_credit + c->max_rate, c->max_bucket);
+  st->assured_credit = s->assured_credit;
+  st->max_credit = s->max_credit;
 
   /* phases */
   fixed_due = s->si_phase == 0;
@@ -919,6 +1026,7 @@ static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES +
   s->si_phase = next_phase >= c->service_interval + 1 ? 0 : next_phase;
   next_phase = s->dbru_phase + 1;
   s->dbru_phase = next_phase >= c->dbru_period ? 0 : next_phase;
+  st->service_due = fixed_due;
 
   /* demand */
   if (!c->reporting) {
@@ -989,6 +1097,7 @@ static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES +
   }
   st->fixed = gf;
   st->assured = ga;
+  st->max_credit_left = s->max_credit;
 
   /* weight sums */
   if (entry_eligible(m, entry, 0)) weight_sum[c->surplus_class] += c->weight;
@@ -1008,6 +1117,7 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   if (grant == 0) return;
   if (new_record && b->records >= m->map_records) {
     b->events[CNT_RECORD_CUT]++;
+    m->map_stat.class_record_cut[c->surplus_class]++;
     return;
   }
 
@@ -1022,18 +1132,21 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   }
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
+  m->map_stat.class_overhead[c->surplus_class] += cost;
 }
 
 static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   model_t *m = b->m;
   int first = b->number & (m->num_alloc - 1);
+  uint32_t reserve = m->map_stat.class_reserve[surplus_class];
+  uint32_t spare = b->free > reserve ? b->free - reserve : 0;
   uint32_t share;
   int step;
   int any_left = 0;
 
   m->map_stat.class_free[surplus_class] = b->free;
   if (weight_sum == 0) return;
-  share = (uint32_t)(((uint64_t)b->free << 16) / weight_sum);
+  share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
 
   /* share pass */
@@ -1058,6 +1171,103 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     if (!entry_eligible(m, entry, surplus_class)) continue;
     surplus_grant(b, entry, m->state[entry].demand);
   }
+}
+
+/* Burst reserve, eligible entries and their needs, after pass 1 */
+static void class_figures(build_t *b) {
+  model_t *m = b->m;
+  map_stat_t *ms = &m->map_stat;
+  int entry;
+
+  memset(m->onu_reserved, 0, (size_t)m->num_onu * sizeof(int));
+  for (entry = 0; entry < m->num_alloc; entry++) {
+    const config_t *c = &m->config[entry];
+    const onu_t *u = &m->onu[c->onu];
+    entry_stat_t *st = &m->entry_stat[entry];
+    int class_bit = 1 << c->surplus_class;
+
+    st->reporting = (int)c->reporting;
+    st->surplus_class = (int)c->surplus_class;
+    st->weight = (int)c->weight;
+    if (!entry_eligible(m, entry, 0)) continue;
+    st->eligible_start = 1;
+    ms->class_eligible[c->surplus_class]++;
+    ms->class_need[c->surplus_class] +=
+        1 + b->cfg.overhead[u->profile] + (u->ploamu ? b->cfg.ploamu_words : 0);
+
+    /* one burst per ONU and class */
+    if (!m->onu_has_record[c->onu] && !(m->onu_reserved[c->onu] & class_bit)) {
+      m->onu_reserved[c->onu] |= class_bit;
+      ms->class_reserve[c->surplus_class] += burst_cost(b, c->onu);
+    }
+  }
+}
+
+/* Over-grants and the reason each entry still eligible gets no more */
+static void entry_outcomes(build_t *b) {
+  model_t *m = b->m;
+  map_stat_t *ms = &m->map_stat;
+  int entry;
+
+  for (entry = 0; entry < m->num_alloc; entry++) {
+    const config_t *c = &m->config[entry];
+    const state_t *s = &m->state[entry];
+    entry_stat_t *st = &m->entry_stat[entry];
+    uint32_t lim;
+
+    if (st->active && c->reporting) {
+      uint64_t bound = (uint64_t)st->demand + st->fixed;
+      st->over_grant = s->payload > bound ? (uint32_t)(s->payload - bound) : 0;
+    } else if (st->active) {
+      st->over_grant = (st->assured > st->assured_credit ? st->assured - st->assured_credit : 0) +
+                       (st->surplus > st->max_credit_left ? st->surplus - st->max_credit_left : 0);
+    }
+
+    if (!entry_eligible(m, entry, 0)) continue;
+    lim = GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
+    if (b->free == 0) {
+      st->blocked = RBL_DBA_BLOCKED_FULL;
+    } else if (lim == 0) {
+      st->blocked = RBL_DBA_BLOCKED_SIZE;
+      ms->idle_reason |= RBL_DBA_IDLE_SIZE;
+    } else if (!s->has_record && b->records >= m->map_records) {
+      st->blocked = RBL_DBA_BLOCKED_RECORDS;
+      ms->idle_reason |= RBL_DBA_IDLE_RECORDS;
+    } else if (!s->has_record && burst_cost(b, c->onu) >= b->free) {
+      st->blocked = RBL_DBA_BLOCKED_OVERHEAD;
+      ms->idle_reason |= RBL_DBA_IDLE_OVERHEAD;
+    } else {
+      st->blocked = RBL_DBA_BLOCKED_UNEXPLAINED;
+      ms->idle_reason |= RBL_DBA_IDLE_UNEXPLAINED;
+    }
+  }
+}
+
+static void window_update(model_t *m) {
+  window_t *w = m->window;
+  int position = w->position;
+  int entry;
+  int surplus;
+
+  for (entry = 0; entry < m->num_alloc; entry++) {
+    const entry_stat_t *st = &m->entry_stat[entry];
+    size_t slot = (size_t)entry * RBL_DBA_WINDOW + (size_t)position;
+    uint8_t saturated = (uint8_t)(st->eligible_start && st->eligible_end);
+    w->entry_surplus_sum[entry] += st->surplus - w->entry_surplus[slot];
+    w->entry_saturated_sum[entry] += (uint32_t)saturated - w->entry_saturated[slot];
+    w->entry_surplus[slot] = st->surplus;
+    w->entry_saturated[slot] = saturated;
+  }
+  for (surplus = 1; surplus <= NUM_CLASSES; surplus++) {
+    w->class_surplus_sum[surplus] +=
+        m->map_stat.class_surplus[surplus] - w->class_surplus[position][surplus];
+    w->class_free_sum[surplus] +=
+        m->map_stat.class_free[surplus] - w->class_free[position][surplus];
+    w->class_surplus[position][surplus] = m->map_stat.class_surplus[surplus];
+    w->class_free[position][surplus] = m->map_stat.class_free[surplus];
+  }
+  w->position = (position + 1) % RBL_DBA_WINDOW;
+  if (w->count < RBL_DBA_WINDOW) w->count++;
 }
 
 static void layout(build_t *b, uint32_t cursor) {
@@ -1088,6 +1298,7 @@ static void layout(build_t *b, uint32_t cursor) {
       if ((int)c->onu != previous_onu && m->onu_placed[c->onu]) {
         b->events[CNT_ORDER_ERROR]++;
         st->record = 2;
+        m->map_stat.dropped_words += s->payload + (s->dbru_due ? b->cfg.dbru_words : 0);
       } else {
         int ploamu_flag = 0;
         uint32_t size = s->payload + (s->dbru_due ? b->cfg.dbru_words : 0);
@@ -1127,6 +1338,7 @@ static void layout(build_t *b, uint32_t cursor) {
     if (m->onu_ploamu_placed[onu]) m->onu[onu].ploamu = 0;
   }
   m->map_stat.idle = b->cfg.frame_words > cursor ? b->cfg.frame_words - cursor : 0;
+  if (m->map_stat.dropped_words > 0) m->map_stat.idle_reason |= RBL_DBA_IDLE_DROPPED;
 }
 
 static void build_map(model_t *m) {
@@ -1165,6 +1377,7 @@ static void build_map(model_t *m) {
     if (entry_active(m, entry)) pass1_entry(&b, entry, weight_sum);
   }
   m->map_stat.free_pass1 = b.free;
+  class_figures(&b);
 
   /* surplus */
   for (surplus = 1; surplus <= NUM_CLASSES; surplus++) {
@@ -1172,6 +1385,7 @@ static void build_map(model_t *m) {
     surplus_class(&b, surplus, weight_sum[surplus]);
   }
   m->map_stat.free_end = b.free;
+  entry_outcomes(&b);
 
   /* layout */
   layout(&b, directed_cursor);
@@ -1191,6 +1405,7 @@ static void build_map(model_t *m) {
   m->map_stat.seq = b.number & 0xFF;
   m->map_stat.records = b.map->count;
   m->map_stat.frame_words = b.cfg.frame_words;
+  window_update(m);
 
   m->map_count++;
   m->builds++;
@@ -1318,10 +1533,18 @@ int rbl_dba_model_stat(void *handle, int what, int index) {
     case RBL_DBA_STAT_MAP_SHORTFALL: return (int)ms->events[CNT_SHORTFALL];
     case RBL_DBA_STAT_MAP_RECORD_CUT: return (int)ms->events[CNT_RECORD_CUT];
     case RBL_DBA_STAT_MAP_ORDER_ERROR: return (int)ms->events[CNT_ORDER_ERROR];
+    case RBL_DBA_STAT_MAP_DIRECTED_DROPPED: return ms->directed_dropped;
+    case RBL_DBA_STAT_MAP_DROPPED_WORDS: return (int)ms->dropped_words;
+    case RBL_DBA_STAT_MAP_IDLE_REASON: return (int)ms->idle_reason;
     case RBL_DBA_STAT_CLASS_WEIGHT: return class_ok ? (int)ms->class_weight[index] : 0;
     case RBL_DBA_STAT_CLASS_SHARE: return class_ok ? (int)ms->class_share[index] : 0;
     case RBL_DBA_STAT_CLASS_SURPLUS: return class_ok ? (int)ms->class_surplus[index] : 0;
     case RBL_DBA_STAT_CLASS_FREE: return class_ok ? (int)ms->class_free[index] : 0;
+    case RBL_DBA_STAT_CLASS_RESERVE: return class_ok ? (int)ms->class_reserve[index] : 0;
+    case RBL_DBA_STAT_CLASS_ELIGIBLE: return class_ok ? (int)ms->class_eligible[index] : 0;
+    case RBL_DBA_STAT_CLASS_NEED: return class_ok ? (int)ms->class_need[index] : 0;
+    case RBL_DBA_STAT_CLASS_RECORD_CUT: return class_ok ? (int)ms->class_record_cut[index] : 0;
+    case RBL_DBA_STAT_CLASS_OVERHEAD: return class_ok ? (int)ms->class_overhead[index] : 0;
     case RBL_DBA_STAT_ENTRY_ACTIVE: return es ? es->active : 0;
     case RBL_DBA_STAT_ENTRY_DEMAND: return es ? (int)es->demand : 0;
     case RBL_DBA_STAT_ENTRY_FIXED_DUE: return es ? (int)es->fixed_due : 0;
@@ -1338,6 +1561,15 @@ int rbl_dba_model_stat(void *handle, int what, int index) {
     case RBL_DBA_STAT_ENTRY_SHORT: return es ? es->shortfall : 0;
     case RBL_DBA_STAT_ENTRY_ELIGIBLE_END: return es ? es->eligible_end : 0;
     case RBL_DBA_STAT_ENTRY_LOW_POWER: return es ? es->low_power : 0;
+    case RBL_DBA_STAT_ENTRY_REPORTING: return es ? es->reporting : 0;
+    case RBL_DBA_STAT_ENTRY_CLASS: return es ? es->surplus_class : 0;
+    case RBL_DBA_STAT_ENTRY_WEIGHT: return es ? es->weight : 0;
+    case RBL_DBA_STAT_ENTRY_ELIGIBLE_START: return es ? es->eligible_start : 0;
+    case RBL_DBA_STAT_ENTRY_AC: return es ? (int)es->assured_credit : 0;
+    case RBL_DBA_STAT_ENTRY_MC: return es ? (int)es->max_credit : 0;
+    case RBL_DBA_STAT_ENTRY_OVER_GRANT: return es ? (int)es->over_grant : 0;
+    case RBL_DBA_STAT_ENTRY_BLOCKED: return es ? es->blocked : 0;
+    case RBL_DBA_STAT_ENTRY_SERVICE_DUE: return es ? es->service_due : 0;
     case RBL_DBA_STAT_G: return s ? (int)s->grant_count : 0;
     case RBL_DBA_STAT_AC: return s ? (int)s->assured_credit : 0;
     case RBL_DBA_STAT_MC: return s ? (int)s->max_credit : 0;
@@ -1361,6 +1593,15 @@ int rbl_dba_model_stat(void *handle, int what, int index) {
     case RBL_DBA_STAT_IRQ_STATUS: return (int)(m->irq_status | m->pend_irq);
     case RBL_DBA_STAT_DIRECTED_QUEUED: return m->directed_count;
     case RBL_DBA_STAT_MAPS_UNREAD: return m->map_count;
+    case RBL_DBA_STAT_WINDOW_MAPS: return m->window->count;
+    case RBL_DBA_STAT_WINDOW_CLASS_SURPLUS:
+      return class_ok ? (int)m->window->class_surplus_sum[index] : 0;
+    case RBL_DBA_STAT_WINDOW_CLASS_FREE:
+      return class_ok ? (int)m->window->class_free_sum[index] : 0;
+    case RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS:
+      return entry_ok ? (int)m->window->entry_surplus_sum[index] : 0;
+    case RBL_DBA_STAT_WINDOW_ENTRY_SATURATED:
+      return entry_ok ? (int)m->window->entry_saturated_sum[index] : 0;
     default: return 0;
   }
 }

@@ -24,8 +24,9 @@ enum {
 };
 
 /*
- * Statistics for rbl_dba_model_stat. The MAP and ENTRY groups describe the
- * last map built; the others give the present state.
+ * Statistics for rbl_dba_model_stat. The MAP, CLASS and ENTRY groups describe
+ * the last map built, the WINDOW group the last RBL_DBA_WINDOW maps, and the
+ * others give the present state.
  */
 enum {
   /* last map, index ignored */
@@ -42,11 +43,22 @@ enum {
   RBL_DBA_STAT_MAP_SHORTFALL = 10,  /* counter events of the map */
   RBL_DBA_STAT_MAP_RECORD_CUT = 11,
   RBL_DBA_STAT_MAP_ORDER_ERROR = 12,
+  RBL_DBA_STAT_MAP_DIRECTED_DROPPED = 13, /* directed requests that never fit */
+  RBL_DBA_STAT_MAP_DROPPED_WORDS = 14, /* payload and DBRu words of records
+                                          dropped by layout, idle in the frame */
+  RBL_DBA_STAT_MAP_IDLE_REASON = 15, /* RBL_DBA_IDLE_* bits */
   /* last map, index = surplus class 1 to 5 */
   RBL_DBA_STAT_CLASS_WEIGHT = 16,   /* weight sum after pass 1 */
   RBL_DBA_STAT_CLASS_SHARE = 17,    /* share, as unsigned bits; 0 without pass */
   RBL_DBA_STAT_CLASS_SURPLUS = 18,  /* words granted in the class */
   RBL_DBA_STAT_CLASS_FREE = 19,     /* free at the start of the class */
+  RBL_DBA_STAT_CLASS_RESERVE = 20,  /* burst reserve from pass 1 */
+  RBL_DBA_STAT_CLASS_ELIGIBLE = 21, /* entries eligible after pass 1 */
+  /* one word and the burst cost (overhead, PLOAMu words when pending) of
+     every entry eligible after pass 1, whether or not its ONU has a record */
+  RBL_DBA_STAT_CLASS_NEED = 22,
+  RBL_DBA_STAT_CLASS_RECORD_CUT = 23, /* record cuts in the class's passes */
+  RBL_DBA_STAT_CLASS_OVERHEAD = 24, /* burst words spent on new records */
   /* last map, index = entry */
   RBL_DBA_STAT_ENTRY_ACTIVE = 32,
   RBL_DBA_STAT_ENTRY_DEMAND = 33,       /* demand at pass 1 (step 4) */
@@ -64,6 +76,17 @@ enum {
   RBL_DBA_STAT_ENTRY_SHORT = 45,        /* counted a shortfall */
   RBL_DBA_STAT_ENTRY_ELIGIBLE_END = 46, /* still eligible after surplus */
   RBL_DBA_STAT_ENTRY_LOW_POWER = 47,    /* ONU in low power in the map */
+  RBL_DBA_STAT_ENTRY_REPORTING = 48,    /* config reporting bit */
+  RBL_DBA_STAT_ENTRY_CLASS = 49,        /* surplus class */
+  RBL_DBA_STAT_ENTRY_WEIGHT = 50,
+  RBL_DBA_STAT_ENTRY_ELIGIBLE_START = 51, /* eligible after pass 1 */
+  RBL_DBA_STAT_ENTRY_AC = 52,           /* AC after pass 1 step 2 */
+  RBL_DBA_STAT_ENTRY_MC = 53,           /* MC after pass 1 step 2 */
+  /* payload above demand + gf for a reporting entry; for the others, ga
+     above AC plus surplus above the MC that pass 1 left */
+  RBL_DBA_STAT_ENTRY_OVER_GRANT = 54,
+  RBL_DBA_STAT_ENTRY_BLOCKED = 55,      /* RBL_DBA_BLOCKED_* after surplus */
+  RBL_DBA_STAT_ENTRY_SERVICE_DUE = 56,  /* fixed words due in this map */
   /* present state, index = entry */
   RBL_DBA_STAT_G = 64,
   RBL_DBA_STAT_AC = 65,
@@ -80,7 +103,38 @@ enum {
   RBL_DBA_STAT_COUNTER = 96,
   RBL_DBA_STAT_IRQ_STATUS = 97,
   RBL_DBA_STAT_DIRECTED_QUEUED = 98,
-  RBL_DBA_STAT_MAPS_UNREAD = 99     /* built and not read to the last beat */
+  RBL_DBA_STAT_MAPS_UNREAD = 99,    /* built and not read to the last beat */
+  /* sums over the last RBL_DBA_WINDOW maps built, fewer after reset */
+  RBL_DBA_STAT_WINDOW_MAPS = 112,           /* maps in the window */
+  RBL_DBA_STAT_WINDOW_CLASS_SURPLUS = 113,  /* index = class */
+  RBL_DBA_STAT_WINDOW_CLASS_FREE = 114,     /* index = class */
+  RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS = 115,  /* index = entry */
+  /* maps in which the entry was eligible after pass 1 and after surplus */
+  RBL_DBA_STAT_WINDOW_ENTRY_SATURATED = 116 /* index = entry */
+};
+
+#define RBL_DBA_WINDOW 256
+
+/*
+ * Why an entry that is still eligible after surplus got no more words, in
+ * the order they are tested. FULL means no word is left idle for it.
+ */
+enum {
+  RBL_DBA_BLOCKED_NONE = 0, /* not eligible after surplus */
+  RBL_DBA_BLOCKED_FULL = 1,
+  RBL_DBA_BLOCKED_SIZE = 2,     /* 14-bit size of its record reached */
+  RBL_DBA_BLOCKED_RECORDS = 3,  /* needs a new record, record limit reached */
+  RBL_DBA_BLOCKED_OVERHEAD = 4, /* burst cost leaves no word of the rest */
+  RBL_DBA_BLOCKED_UNEXPLAINED = 5
+};
+
+/* Reasons for idle words of the last map, RBL_DBA_STAT_MAP_IDLE_REASON */
+enum {
+  RBL_DBA_IDLE_DROPPED = 1, /* records dropped by layout */
+  RBL_DBA_IDLE_SIZE = 2,
+  RBL_DBA_IDLE_RECORDS = 4,
+  RBL_DBA_IDLE_OVERHEAD = 8,
+  RBL_DBA_IDLE_UNEXPLAINED = 16
 };
 
 /* Life cycle */
@@ -109,7 +163,9 @@ void rbl_dba_model_apb_write(void *m, int addr, unsigned data, int strb);
  * done, CNT_REPORTS, CNT_STALE and IRQ_STALE while reports may wait in the
  * FIFO, TBL_DATAn and TBL_CMD.ERROR while a command may be busy, and a
  * counter or cause cleared while its events were in flight, until its next
- * clear at a settled point.
+ * clear at a settled point. CNT_REPORTS, CNT_STALE and IRQ_STALE are left out
+ * the same way after a config write that moves an entry met a report for it
+ * that may still have been waiting.
  */
 int rbl_dba_model_apb_read(void *m, int addr, unsigned *data, int *care);
 

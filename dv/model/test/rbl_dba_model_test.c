@@ -211,10 +211,10 @@ static void test_limits(void) {
   rbl_dba_model_frame_start(m, 0);
   count = read_map(m, records, &seq);
   CHECK(count == 64, "count %d", count);
-  CHECK(R_ALLOC(records[0]) == 500 && R_START(records[0]) == 110 && R_SIZE(records[0]) == 16383 &&
-            R_DBRU(records[0]) && R_PLOAMU(records[0]),
-        "directed record");
-  CHECK(R_START(records[1]) == 100 + 10 + 16383 + 64, "first entry after directed: %d",
+  CHECK(R_ALLOC(records[0]) == 500 && R_START(records[0]) == 100 + 10 + 12 &&
+            R_SIZE(records[0]) == 16383 && R_DBRU(records[0]) && R_PLOAMU(records[0]),
+        "directed record start %d", R_START(records[0]));
+  CHECK(R_START(records[1]) == 100 + 10 + 12 + 16383 + 64, "first entry after directed: %d",
         R_START(records[1]));
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_RECORD_CUT, 0) == 65, "cuts %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_RECORD_CUT, 0));
@@ -346,8 +346,327 @@ static void test_in_flight(void) {
   CHECK(R_SIZE(records[0]) == 70, "new config used %d", R_SIZE(records[0]));
   rbl_dba_model_apb_read(m, ADDR_COUNTER0, &data, &care);
   CHECK(care == -1 && data == 1, "counts again");
+  CHECK(rbl_dba_model_apb_read(m, 0x0A4, &data, &care) == 0 && data == 0 && care == -1,
+        "directed dropped counter");
+  CHECK(rbl_dba_model_apb_read(m, 0x0A8, &data, &care) == 1, "unmapped");
+  rbl_dba_model_free(m);
+}
+
+/* Read a table entry through a read command */
+static void table_read(void *m, int table, int index, unsigned words[4]) {
+  int word;
+  reg_write(m, ADDR_TBL_INDEX, (unsigned)index);
+  reg_write(m, ADDR_TBL_CMD, (unsigned)table << 4);
+  for (word = 0; word < 4; word++) words[word] = reg_read(m, ADDR_TBL_DATA0 + 4 * word);
+}
+
+/* Surplus share after the burst reserve of each class */
+static void test_burst_reserve(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+
+  /* ONU 0 twice, ONU 1 and ONU 2, which has a fixed record from pass 1 */
+  reg_write(m, ADDR_FRAME_WORDS, 1000);
+  reg_write(m, ADDR_OVERHEAD0, 40);
+  rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
+  rbl_dba_model_onu_event(m, 1, ONU_ENABLE, 0);
+  rbl_dba_model_onu_event(m, 2, ONU_ENABLE, 0);
+  config_write(m, 0, cfg0(10, 0, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 1, cfg0(11, 0, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 2, cfg0(12, 1, 1, 0), cfg1(0, 0, 0, 2), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 3, cfg0(13, 2, 1, 0), cfg1(100, 0, 0, 4), 0xFFFF0000u, 0xFFFF0000u);
+
+  /* free 860, reserve 80, share = 780 * 2^16 / 8; shares 97, 97, 195, 390 and
+     the last word to entry 0 in the fill pass */
+  rbl_dba_model_frame_start(m, 0);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_FREE_PASS1, 0) == 860, "free after pass 1");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_WEIGHT, 1) == 8, "weight sum");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 80, "reserve %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1));
+  CHECK((unsigned)rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1) == 780u * 8192u, "share");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_ELIGIBLE, 1) == 4, "eligible");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_NEED, 1) == 4 * 41, "need");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_OVERHEAD, 1) == 80, "burst words");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 0) == 32768 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 2) == 0,
+        "remainders");
+  count = read_map(m, records, &seq);
+  CHECK(count == 4, "count %d", count);
+  CHECK(R_START(records[0]) == 40 && R_SIZE(records[0]) == 98, "entry 0: %d %d",
+        R_START(records[0]), R_SIZE(records[0]));
+  CHECK(R_START(records[1]) == 138 && R_SIZE(records[1]) == 97, "entry 1: %d %d",
+        R_START(records[1]), R_SIZE(records[1]));
+  CHECK(R_START(records[2]) == 275 && R_SIZE(records[2]) == 195, "entry 2: %d %d",
+        R_START(records[2]), R_SIZE(records[2]));
+  CHECK(R_START(records[3]) == 510 && R_SIZE(records[3]) == 490, "entry 3: %d %d",
+        R_START(records[3]), R_SIZE(records[3]));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "no idle word");
+  rbl_dba_model_free(m);
+
+  /* PLOAMu words in the reserve, one burst per ONU and class, and a reserve
+     above free: share 0 and every burst cost leaves no word */
+  m = fresh(64, 16, 64);
+  reg_write(m, ADDR_FRAME_WORDS, 1000);
+  reg_write(m, ADDR_OVERHEAD0, 40);
+  reg_write(m, ADDR_OVERHEAD0 + 4, 30);
+  rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
+  rbl_dba_model_onu_event(m, 0, ONU_SET_PROFILE, 1);
+  rbl_dba_model_onu_event(m, 0, ONU_PLOAMU, 0);
+  rbl_dba_model_onu_event(m, 1, ONU_ENABLE, 0);
+  config_write(m, 0, cfg0(20, 0, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 1, cfg0(21, 1, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 2, cfg0(22, 0, 1, 0), cfg1(0, 0, 0, 5), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 3, cfg0(23, 1, 2, 0), cfg1(0, 0, 0, 7), 0xFFFF0000u, 0xFFFF0000u);
+  rbl_dba_model_directed(m, 1, 0, 960, 0, 0, 0, 0);
+  rbl_dba_model_frame_start(m, 0);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_FREE_PASS1, 0) == 40, "PLOAMu record refused");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 30 + 12 + 40, "reserve class 1 %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2) == 40, "reserve class 2");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1) == 0, "share 0");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 40, "idle");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 0) == RBL_DBA_BLOCKED_OVERHEAD &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 1) == RBL_DBA_BLOCKED_OVERHEAD &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 3) == RBL_DBA_BLOCKED_OVERHEAD,
+        "blocked by the burst overhead");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) == RBL_DBA_IDLE_OVERHEAD,
+        "idle reason");
+  count = read_map(m, records, &seq);
+  CHECK(count == 0, "empty map");
+  rbl_dba_model_free(m);
+}
+
+/* Directed PLOAMu words, requests that never fit and the new counter */
+static void test_directed(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+  unsigned data;
+  int care;
+
+  reg_write(m, ADDR_FRAME_WORDS, 1000);
+  reg_write(m, ADDR_OVERHEAD0 + 8, 20);
+  reg_write(m, ADDR_IRQ_ENABLE, 0xFF);
+  rbl_dba_model_directed(m, 0, 1, 100, 0, 1, 0, 2);
+  rbl_dba_model_directed(m, 1, 0, 1200, 0, 0, 0, 0);
+  rbl_dba_model_directed(m, 0, 3, 20000, 0, 0, 0, 2);
+  rbl_dba_model_directed(m, 0, 4, 50, 1, 0, 1, 2);
+  rbl_dba_model_directed(m, 1, 0, 900, 0, 0, 0, 0);
+  rbl_dba_model_directed(m, 0, 6, 2000, 0, 1, 0, 2);
+
+  /* 132 words with PLOAMu, two dropped, 70 words, then the window stops */
+  rbl_dba_model_frame_start(m, 0);
+  count = read_map(m, records, &seq);
+  CHECK(count == 2, "count %d", count);
+  CHECK(R_ALLOC(records[0]) == 1 && R_START(records[0]) == 32 && R_SIZE(records[0]) == 100 &&
+            R_PLOAMU(records[0]),
+        "PLOAMu words before the record: start %d", R_START(records[0]));
+  CHECK(R_ALLOC(records[1]) == 4 && R_START(records[1]) == 152 && R_SIZE(records[1]) == 50 &&
+            R_DBRU(records[1]) && R_FWI(records[1]) && !R_PLOAMU(records[1]),
+        "second allocation start %d", R_START(records[1]));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_WORDS, 0) == 202, "cursor");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_TAKEN, 0) == 2, "taken");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_DROPPED, 0) == 2, "dropped");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_DIRECTED_QUEUED, 0) == 2,
+        "window and the one behind it wait");
+  rbl_dba_model_quiet(m);
+  CHECK(reg_read(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED) == 2, "directed counter");
   rbl_dba_model_apb_read(m, 0x0A4, &data, &care);
-  CHECK(rbl_dba_model_apb_read(m, 0x0A4, &data, &care) == 1, "unmapped");
+  CHECK(data == 2 && care == -1, "dropped counter %u", data);
+  CHECK(reg_read(m, ADDR_IRQ_STATUS) == (1u << IRQ_MAP), "no cause for a drop");
+
+  /* the window fits a frame of 950 words, then the 2,032-word request drops */
+  reg_write(m, ADDR_FRAME_WORDS, 950);
+  rbl_dba_model_frame_start(m, 0);
+  count = read_map(m, records, &seq);
+  CHECK(count == 0, "window only");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_WORDS, 0) == 900, "window taken");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_DROPPED, 0) == 1, "dropped behind it");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_DIRECTED_QUEUED, 0) == 0, "queue empty");
+
+  /* a cost of exactly FRAME_WORDS is placed */
+  rbl_dba_model_directed(m, 0, 7, 918, 0, 1, 0, 2);
+  rbl_dba_model_directed(m, 1, 0, 0, 0, 0, 0, 0);
+  rbl_dba_model_frame_start(m, 0);
+  count = read_map(m, records, &seq);
+  CHECK(count == 1 && R_START(records[0]) == 32 && R_SIZE(records[0]) == 918, "exact fit");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_TAKEN, 0) == 2 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_DROPPED, 0) == 0,
+        "empty window after a full frame");
+  rbl_dba_model_quiet(m);
+  CHECK(reg_read(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED_DROPPED) == 3, "dropped counter");
+  CHECK(reg_read(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED) == 5, "directed counter");
+  reg_write(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED_DROPPED, 0);
+  CHECK(reg_read(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED_DROPPED) == 0, "cleared");
+  rbl_dba_model_free(m);
+}
+
+/* A config write that moves an entry clears its report and snapshots */
+static void test_config_move(void) {
+  void *m = rbl_dba_model_new(64, 16, 64, 100);
+  uint64_t records[600];
+  unsigned words[4];
+  unsigned data;
+  int care;
+  int seq;
+  int slot;
+  int frame;
+  int nonzero = 0;
+
+  rbl_dba_model_init_done(m);
+  reg_write(m, ADDR_CTRL, 1);
+  rbl_dba_model_onu_event(m, 1, ONU_ENABLE, 0);
+  rbl_dba_model_onu_event(m, 2, ONU_ENABLE, 0);
+  config_write(m, 1, cfg0(101, 1, 0, 1), cfg1(0, 0, 1, 0), 0, 0);
+  config_write(m, 2, cfg0(102, 1, 0, 1), cfg1(0, 0, 1, 0), 0, 0);
+  rbl_dba_model_command_done(m);
+  for (frame = 0; frame < 3; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    read_map(m, records, &seq);
+  }
+  rbl_dba_model_report(m, 1, 0, 3000);
+  rbl_dba_model_report(m, 2, 0, 3000);
+  rbl_dba_model_quiet(m);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REPORT_VALID, 1) == 1, "report applied");
+  rbl_dba_model_apb_read(m, ADDR_COUNTER0 + 4 * CNT_REPORTS, &data, &care);
+  CHECK(care == -1 && data == 2, "reports counted");
+
+  /* same Alloc-ID and ONU: report and snapshots stay */
+  config_write(m, 1, cfg0(101, 1, 0, 1), cfg1(0, 0, 1, 9), 0, 0);
+  table_read(m, TABLE_REPORT, 1, words);
+  CHECK(words[1] >> 16 == 1 && words[0] == ((0xFFFFFFu - 99) | (3000u & 0xFFu) << 24),
+        "report kept 0x%x 0x%x", words[0], words[1]);
+  table_read(m, TABLE_SNAPSHOT, 1 * 8 + 1, words);
+  CHECK(words[1] == 1 && words[0] == ((0xFFFFFFu - 99) | 1u << 24), "snapshot kept");
+
+  /* a new Alloc-ID clears the report word and all eight slots */
+  config_write(m, 1, cfg0(201, 1, 0, 1), cfg1(0, 0, 1, 0), 0, 0);
+  CHECK(reg_read(m, ADDR_TBL_CMD) == 0, "write accepted");
+  rbl_dba_model_command_done(m);
+  table_read(m, TABLE_REPORT, 1, words);
+  CHECK(words[0] == 0 && words[1] == 0, "report cleared 0x%x 0x%x", words[0], words[1]);
+  for (slot = 0; slot < 8; slot++) {
+    table_read(m, TABLE_SNAPSHOT, 1 * 8 + slot, words);
+    nonzero |= (int)(words[0] | words[1]);
+  }
+  CHECK(nonzero == 0, "snapshots cleared");
+  table_read(m, TABLE_STATE, 1, words);
+  CHECK(words[3] == 0xFFFFFFu - 99, "G kept 0x%x", words[3]);
+
+  /* the old allocation's report on map 1 now fails the snapshot check */
+  rbl_dba_model_report(m, 1, 1, 500);
+  rbl_dba_model_quiet(m);
+  rbl_dba_model_apb_read(m, ADDR_COUNTER0 + 4 * CNT_STALE, &data, &care);
+  CHECK(care == -1 && data == 1, "stale after the move");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REPORT_VALID, 1) == 0, "not applied");
+
+  /* a new ONU also moves the entry, and a report still waiting races it */
+  rbl_dba_model_report(m, 2, 1, 700);
+  config_write(m, 2, cfg0(102, 2, 0, 1), cfg1(0, 0, 1, 0), 0, 0);
+  rbl_dba_model_command_done(m);
+  table_read(m, TABLE_REPORT, 2, words);
+  CHECK(words[0] == 0 && words[1] == 0, "report of entry 2 cleared");
+  rbl_dba_model_quiet(m);
+  rbl_dba_model_apb_read(m, ADDR_COUNTER0 + 4 * CNT_REPORTS, &data, &care);
+  CHECK(care == 0, "report count open after the race");
+  rbl_dba_model_apb_read(m, ADDR_IRQ_STATUS, &data, &care);
+  CHECK(!((unsigned)care & (1u << IRQ_STALE)), "stale cause open after the race");
+  reg_write(m, ADDR_COUNTER0 + 4 * CNT_REPORTS, 0);
+  reg_write(m, ADDR_COUNTER0 + 4 * CNT_STALE, 0);
+  reg_write(m, ADDR_IRQ_STATUS, 1u << IRQ_STALE);
+  rbl_dba_model_apb_read(m, ADDR_COUNTER0 + 4 * CNT_REPORTS, &data, &care);
+  CHECK(care == -1 && data == 0, "settled by a clear");
+
+  /* a report that arrives while the moving write may still be busy */
+  config_write(m, 2, cfg0(102, 1, 0, 1), cfg1(0, 0, 1, 0), 0, 0);
+  rbl_dba_model_report(m, 2, 1, 700);
+  rbl_dba_model_quiet(m);
+  rbl_dba_model_apb_read(m, ADDR_COUNTER0 + 4 * CNT_STALE, &data, &care);
+  CHECK(care == 0, "stale count open after the race");
+  reg_write(m, ADDR_COUNTER0 + 4 * CNT_STALE, 0);
+  reg_write(m, ADDR_COUNTER0 + 4 * CNT_REPORTS, 0);
+
+  /* the moved entry makes a fresh DBRu record and reports again */
+  for (frame = 0; frame < 3; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    read_map(m, records, &seq);
+  }
+  rbl_dba_model_report(m, 2, 3, 400);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REPORT_VALID, 2) == 1, "reports again");
+  rbl_dba_model_free(m);
+}
+
+/* Figures for the targets: reasons for idle words and the 256-map window */
+static void test_target_figures(void) {
+  void *m = fresh(128, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int entry;
+  int frame;
+
+  /* one entry alone reaches the 14-bit size */
+  reg_write(m, ADDR_FRAME_WORDS, 40000);
+  rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
+  config_write(m, 0, cfg0(1, 0, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  rbl_dba_model_frame_start(m, 0);
+  read_map(m, records, &seq);
+  CHECK(R_SIZE(records[0]) == 16383, "size limit");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 40000 - 64 - 16383, "idle");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 0) == RBL_DBA_BLOCKED_SIZE,
+        "blocked by size");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) == RBL_DBA_IDLE_SIZE, "idle reason");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_OVER_GRANT, 0) == 0, "credits bound it");
+
+  /* 64 fixed records fill the map, and entry 64 is cut in both passes */
+  for (entry = 1; entry < 64; entry++) {
+    config_write(m, entry, cfg0(entry + 1, 0, 0, 0), cfg1(1, 0, 0, 0), 0, 0);
+  }
+  config_write(m, 64, cfg0(65, 0, 2, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  rbl_dba_model_frame_start(m, 0);
+  read_map(m, records, &seq);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 64) == RBL_DBA_BLOCKED_RECORDS,
+        "blocked by records");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 2) == 2, "cut in share and fill pass");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) ==
+            (RBL_DBA_IDLE_SIZE | RBL_DBA_IDLE_RECORDS),
+        "idle reasons %d", rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0));
+  rbl_dba_model_free(m);
+
+  /* weights 1 and 3 of a 1,000-word frame: 250 and 750 a map, saturated */
+  m = fresh(64, 16, 64);
+  reg_write(m, ADDR_FRAME_WORDS, 1000);
+  reg_write(m, ADDR_OVERHEAD0, 0);
+  rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
+  config_write(m, 0, cfg0(10, 0, 2, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  config_write(m, 1, cfg0(11, 0, 2, 0), cfg1(0, 0, 0, 3), 0xFFFF0000u, 0xFFFF0000u);
+  for (frame = 0; frame < 10; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    read_map(m, records, &seq);
+  }
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_MAPS, 0) == 10, "window of 10");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS, 0) == 2500, "entry 0 over 10");
+  for (frame = 10; frame < 300; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    read_map(m, records, &seq);
+  }
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_MAPS, 0) == 256, "window full");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS, 0) == 256 * 250, "entry 0 %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS, 0));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SURPLUS, 1) == 256 * 750, "entry 1");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_CLASS_SURPLUS, 2) == 256 * 1000, "class");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_CLASS_FREE, 2) == 256 * 1000, "class capacity");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SATURATED, 0) == 256 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_ENTRY_SATURATED, 1) == 256,
+        "saturated");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_ELIGIBLE_START, 0) == 1 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 0) == RBL_DBA_BLOCKED_FULL,
+        "eligible, frame full");
+
+  rbl_dba_model_reset(m);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_WINDOW_MAPS, 0) == 0, "window cleared by reset");
   rbl_dba_model_free(m);
 }
 
@@ -362,6 +681,7 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
   long records_total = 0;
   long surplus_total = 0;
   long idle_maps = 0;
+  long dropped_total = 0;
   srand(seed);
   rbl_dba_model_init_done(m);
   reg_write(m, ADDR_CTRL, 1);
@@ -384,7 +704,8 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
       rbl_dba_model_onu_event(m, rand() % num_onu, rand() % 8, rand() % 4);
     }
     for (event = rand() % 3; event > 0; event--) {
-      rbl_dba_model_directed(m, rand() % 2, rand() % 16384, rand() % 3000, rand() % 2, rand() % 2,
+      int words = rand() % 16 == 0 ? rand() % 65536 : rand() % 3000;
+      rbl_dba_model_directed(m, rand() % 2, rand() % 16384, words, rand() % 2, rand() % 2,
                              rand() % 2, rand() % 4);
     }
     for (event = rand() % 200; event > 0; event--) {
@@ -405,6 +726,13 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
       surplus_total += rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SURPLUS, onu);
     }
     CHECK(count <= map_records, "record count");
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) ==
+              rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_FREE_END, 0) +
+                  rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DROPPED_WORDS, 0),
+          "frame %d: idle words are free words and dropped records", frame);
+    CHECK(!(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) & RBL_DBA_IDLE_UNEXPLAINED),
+          "frame %d: idle words with an eligible entry that could take them", frame);
+    dropped_total += rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_DIRECTED_DROPPED, 0);
     for (position = 0; position < count; position++) {
       uint32_t end = (uint32_t)(R_START(records[position]) + R_SIZE(records[position]));
       CHECK(end <= frame_words, "frame %d record %d ends at %u past %u", frame, position, end,
@@ -420,7 +748,11 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
       int payload = rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_PAYLOAD, entry);
       int demand = rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_DEMAND, entry);
       int fixed = rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_FIXED, entry);
-      CHECK(payload <= demand + fixed, "over-grant entry %d", entry);
+      if (rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_REPORTING, entry)) {
+        CHECK(payload <= demand + fixed, "over-grant entry %d", entry);
+      }
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_OVER_GRANT, entry) == 0, "over-grant entry %d",
+            entry);
       if (rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_LOW_POWER, entry)) {
         CHECK(payload == 0 || rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_SURPLUS, entry) == payload,
               "low power payload");
@@ -428,6 +760,8 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
     }
   }
   rbl_dba_model_quiet(m);
+  CHECK(reg_read(m, ADDR_COUNTER0 + 4 * CNT_DIRECTED_DROPPED) == (unsigned)dropped_total,
+        "dropped directed requests");
   printf("random %d/%d/%d: records %ld surplus words %ld maps with idle words %ld", num_alloc,
          num_onu, map_records, records_total, surplus_total, idle_maps);
   for (onu = 0; onu < NUM_COUNTERS; onu++) printf(" c%d=%u", onu, reg_read(m, ADDR_COUNTER0 + 4 * onu));
@@ -443,6 +777,10 @@ int main(void) {
   test_onu_flags();
   test_wrap();
   test_in_flight();
+  test_burst_reserve();
+  test_directed();
+  test_config_move();
+  test_target_figures();
   test_random(64, 16, 64, 1);
   test_random(256, 64, 256, 2);
   test_random(1024, 256, 512, 3);
