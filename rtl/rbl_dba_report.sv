@@ -48,7 +48,7 @@ module rbl_dba_report
     output logic o_stale
 );
 
-  localparam int FIFO_DEPTH = MAP_RECORDS + 64;
+  localparam int FIFO_DEPTH = 2 * MAP_RECORDS + 64;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam logic [FIFO_ADDR_W-1:0] FIFO_LAST = FIFO_ADDR_W'(FIFO_DEPTH - 1);

@@ -15,7 +15,7 @@ module rbl_dba_report_tb
 
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
   localparam int SNAP_ADDR_W = ALLOC_W + SNAP_SLOT_W;
-  localparam int FIFO_DEPTH = MAP_RECORDS + 64;
+  localparam int FIFO_DEPTH = 2 * MAP_RECORDS + 64;
 
   logic clk = 1'b0;
   logic rst_n;
