@@ -16,7 +16,7 @@ module rbl_dba_framer_model
     input  logic [RECORD_W-1:0] i_map_data,
 
     // Settings
-    input int   i_ready_percent,
+    input int   i_ready_ppm,
     input logic i_hold,
     // Beats read at which reading stops, below 0 for none
     input longint i_beat_limit,
@@ -131,7 +131,7 @@ module rbl_dba_framer_model
       offered_data = i_map_data;
     end
     o_map_ready <= !i_hold && (i_beat_limit < 0 || beats < i_beat_limit) &&
-        (i_ready_percent >= 100 || int'($urandom % 100) < i_ready_percent);
+        (i_ready_ppm >= 1_000_000 || int'($urandom % 1_000_000) < i_ready_ppm);
   end
 
 endmodule

@@ -112,7 +112,7 @@ module rbl_dba_tb
       .i_map_header       (bus.map_header),
       .i_map_last         (bus.map_last),
       .i_map_data         (bus.map_data),
-      .i_ready_percent    (bus.framer_ready_percent),
+      .i_ready_ppm        (bus.framer_ready_ppm),
       .i_hold             (bus.framer_hold),
       .i_beat_limit       (bus.framer_beat_limit),
       .o_maps_read        (bus.maps_read),
@@ -131,6 +131,7 @@ module rbl_dba_tb
       .NUM_ALLOC(NUM_ALLOC)
   ) u_upstream (
       .i_clk             (clk),
+      .i_cycle           (cycle),
       .i_rst_n           (bus.rst_n),
       .i_frame_start     (bus.frame_start),
       .i_map_valid       (bus.map_valid),
@@ -165,7 +166,7 @@ module rbl_dba_tb
     bus.onu_valid = 1'b0;
     bus.directed_valid = 1'b0;
     bus.apb_request_count = 0;
-    bus.framer_ready_percent = 100;
+    bus.framer_ready_ppm = 1_000_000;
     bus.framer_hold = 1'b0;
     bus.framer_beat_limit = -1;
     bus.upstream_on = 1'b0;

@@ -44,9 +44,8 @@ task automatic test_init_walk();
   longint onu_taken;
   longint directed_taken;
   int limit;
-  report_in_t report;
-  int unmapped[] = '{12'h024, 12'h028, 12'h02C, 12'h048, 12'h04C, 12'h05C, 12'h06C, 12'h07C, 12'h0A4, 12'h100,
-                     12'hFFC};
+  int unmapped[] = '{12'h024, 12'h028, 12'h02C, 12'h048, 12'h04C, 12'h05C, 12'h06C, 12'h07C,
+                     int'(ADDR_COUNTER0) + 4 * NUM_COUNTERS, 12'h100, 12'hFFC};
   logic [ADDR_W-1:0] registers[] = '{ADDR_ID, ADDR_CTRL, ADDR_FRAME_WORDS, ADDR_DBRU_WORDS, ADDR_PLOAMU_WORDS,
                                      ADDR_OVERHEAD0, ADDR_OVERHEAD1, ADDR_OVERHEAD2, ADDR_OVERHEAD3,
                                      ADDR_TBL_INDEX, ADDR_TBL_DATA0, ADDR_TBL_DATA1, ADDR_TBL_DATA2,
@@ -57,10 +56,7 @@ task automatic test_init_walk();
   env.reset(8);
 
   // Offers on every input port while the walk runs
-  report.entry = '0;
-  report.seq = '0;
-  report.occupancy = 24'd1000;
-  injected_reports.push_back(report);
+  inject_report(0, 0, 1000);
   onu_taken = 0;
   directed_taken = 0;
   fork
@@ -289,6 +285,23 @@ task automatic test_empty_maps();
     check(outcome == FS_BUILT, $sformatf("quiet-window map %0d not built", map));
     expect_map_read(maps_before);
     check(read_header.count == 0, $sformatf("quiet-window map %0d has %0d records", map, read_header.count));
+  end
+
+  // A window longer than the frame can never fit and leaves the queue
+  // unplaced, ahead of a window that fits
+  env.directed(DIRECTED_QUIET, 0, int'(RESET_FRAME_WORDS) + 1);
+  env.directed(DIRECTED_QUIET, 0, 1000);
+  for (int map = 0; map < 2; map++) begin
+    maps_before = maps_checked;
+    env.run_frame(outcome);
+    expect_map_read(maps_before);
+  end
+  env.settle();
+  env.reg_check(ADDR_COUNTER0 + ADDR_W'(4 * CNT_DIRECTED));
+  begin
+    logic [31:0] data;
+    env.counter_read(CNT_DIRECTED_DROPPED, data);
+    check(data == 1, $sformatf("CNT_DIRECTED_DROPPED %0d after one window longer than the frame", data));
   end
 
   // Entries whose ONUs are in low power with nothing due

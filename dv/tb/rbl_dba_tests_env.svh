@@ -50,6 +50,7 @@ class rbl_dba_env;
 
   // Monitor state
   bit in_reset;
+  bit reset_seen;
   bit init_seen;
   longint reset_end_cycle;
   longint init_cycle;
@@ -58,6 +59,9 @@ class rbl_dba_env;
   int in_flight_seq;
   bit measure_build;
   longint build_observed_worst;
+  longint build_allowed;
+  int fifo_bound;
+  int waiting_worst;
   bit directed_full_before;
   int outcome_count[4];
   int last_outcome;
@@ -67,6 +71,9 @@ class rbl_dba_env;
   int expected_seq;
   int map_frame_words;
   longint observed_since_reset;
+
+  // Cover points: how often each condition the tests aim at was met
+  int cover_count[string];
 
   // Register access
   bit apb_busy;
@@ -90,6 +97,7 @@ class rbl_dba_env;
     frame_period = build_bound + 512;
     max_cycles = 64'd40_000_000;
     in_reset = 1'b0;
+    reset_seen = 1'b0;
     init_seen = 1'b0;
     reset_end_cycle = 0;
     init_cycle = 0;
@@ -98,6 +106,9 @@ class rbl_dba_env;
     in_flight_seq = 0;
     measure_build = 1'b0;
     build_observed_worst = 0;
+    build_allowed = build_bound;
+    fifo_bound = 0;
+    waiting_worst = 0;
     directed_full_before = 1'b0;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     last_outcome = FS_IGNORED;
@@ -115,6 +126,11 @@ class rbl_dba_env;
 
   // ------------------------------------------------------------------------
   // Monitor
+
+  function void note_cover(input string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
 
   function void settle_build();
     rbl_dba_model_build_done(model);
@@ -166,7 +182,7 @@ class rbl_dba_env;
 
     // interrupt line against the model's state after the previous edge
     irq_expected = rbl_dba_model_irq(model);
-    if (irq_expected != 2 && vif.irq !== irq_expected[0])
+    if (reset_seen && irq_expected != 2 && vif.irq !== irq_expected[0])
       tb_fail($sformatf("o_irq %b, model expects %0d", vif.irq, irq_expected));
 
     // ready and valid outputs in reset
@@ -193,6 +209,8 @@ class rbl_dba_env;
 
     if (vif.rst_n !== 1'b1) begin
       if (!in_reset) begin
+        if (build_in_flight) note_cover("reset_in_build");
+        if (vif.reading_map === 1'b1) note_cover("reset_in_map_read");
         rbl_dba_model_reset(model);
         beats_taken.delete();
         reading_records.delete();
@@ -200,12 +218,14 @@ class rbl_dba_env;
         measure_build = 1'b0;
         command_may_be_busy = 1'b0;
         frame_words_of_build.delete();
+        fifo_bound = 0;
         expected_seq = 0;
         observed_since_reset = 0;
         frame_words_now = RESET_FRAME_WORDS;
         dbru_words_now = RESET_DBRU_WORDS;
       end
       in_reset = 1'b1;
+      reset_seen = 1'b1;
       init_seen = 1'b0;
       directed_full_before = 1'b0;
       return;
@@ -230,8 +250,10 @@ class rbl_dba_env;
       rbl_dba_model_apb_write(model, int'(vif.paddr), vif.pwdata, int'(vif.pstrb));
       note_write(vif.paddr, vif.pwdata, vif.pstrb);
     end
-    if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1)
+    if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1) begin
       rbl_dba_model_report(model, int'(vif.report_entry), int'(vif.report_seq), vif.report_occupancy);
+      fifo_bound++;
+    end
     if (vif.onu_valid === 1'b1 && vif.onu_ready === 1'b1)
       rbl_dba_model_onu_event(model, int'(vif.onu_index), int'(vif.onu_event), int'(vif.onu_profile));
     if (vif.directed_valid === 1'b1 && vif.directed_ready === 1'b1) begin
@@ -248,14 +270,27 @@ class rbl_dba_env;
     // frame start
     if (vif.frame_start === 1'b1) begin
       bit running;
-      running = build_in_flight && now - built_cycle <= longint'(build_bound);
+      running = build_in_flight && now - built_cycle <= build_allowed;
       last_outcome = rbl_dba_model_frame_start(model, int'(running));
       outcome_count[last_outcome]++;
+      note_cover($sformatf("frame_start_%s", last_outcome == FS_BUILT ? "built" : last_outcome == FS_OVERRUN ?
+                      "overrun" : last_outcome == FS_SKIPPED ? "skipped" : "ignored"));
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)
+        note_cover("frame_start_with_apb_write");
+      if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1) note_cover("frame_start_with_report");
+      if (vif.onu_valid === 1'b1 && vif.onu_ready === 1'b1) note_cover("frame_start_with_onu_event");
+      if (vif.directed_valid === 1'b1 && vif.directed_ready === 1'b1) note_cover("frame_start_with_directed");
+      if (vif.map_valid === 1'b1 && vif.map_ready === 1'b1 && vif.map_last === 1'b1)
+        note_cover("frame_start_with_last_beat");
       last_frame_cycle = now;
       if (trace) $display("%0d frame start: outcome %0d", now, last_outcome);
       if (last_outcome == FS_BUILT) begin
         build_in_flight = 1'b1;
         built_cycle = now;
+        // Each report still waiting adds two cycles to the bound
+        build_allowed = longint'(build_bound) + 2 * longint'(fifo_bound);
+        if (fifo_bound > waiting_worst) waiting_worst = fifo_bound;
+        fifo_bound = 0;
         in_flight_seq = rbl_dba_model_stat(model, STAT_MAP_SEQ, 0);
         frame_words_of_build.push_back(frame_words_now);
         // The build time shows at the port when no older map is waiting
@@ -265,13 +300,20 @@ class rbl_dba_env;
 
     // first offer of a map that no older map delayed
     if (measure_build && vif.map_valid === 1'b1 && now > built_cycle) begin
+      if (now - built_cycle > build_allowed)
+        tb_fail($sformatf("map first offered %0d cycles after its frame start, bound %0d", now - built_cycle,
+                          build_allowed));
       if (now - built_cycle > build_observed_worst) build_observed_worst = now - built_cycle;
       if (now - built_cycle > observed_since_reset) observed_since_reset = now - built_cycle;
       measure_build = 1'b0;
     end
 
     // a build is known done at its bound
-    if (build_in_flight && now > built_cycle + longint'(build_bound)) settle_build();
+    if (build_in_flight && now > built_cycle + build_allowed) settle_build();
+
+    // Reports that may still wait in the FIFO: none drain while a build may
+    // hold them, one every two cycles otherwise
+    if (!build_in_flight && fifo_bound > 0 && now % 2 == 0) fifo_bound--;
 
     directed_full_before = rbl_dba_model_stat(model, STAT_DIRECTED_QUEUED, 0) >= DIRECTED_DEPTH;
   endfunction
@@ -326,8 +368,8 @@ class rbl_dba_env;
   endtask
 
   // Reset, init walk, interrupts on; the block stays disabled
-  task start(input int ready_percent = 100);
-    vif.framer_ready_percent = ready_percent;
+  task start(input int ready_ppm = 1_000_000);
+    vif.framer_ready_ppm = ready_ppm;
     reset(8);
     wait_init();
     reg_write(ADDR_IRQ_ENABLE, 32'hFF);
@@ -423,6 +465,7 @@ class rbl_dba_env;
     logic [31:0] command;
     bit refused;
     word = config_of(contract);
+    doing = $sformatf("config write of entry %0d", entry);
     refused = entry >= num_alloc || contract.fixed_words > int'(GRANT_MAX) - int'(dbru_words_now) ||
         contract.onu >= num_onu || contract.surplus_class > 5;
     table_wait_idle();
@@ -444,18 +487,27 @@ class rbl_dba_env;
       contracts[entry] = contract;
       if (contract.enable) entry_of_alloc[contract.alloc_id] = entry;
     end
+    doing = "";
   endtask
 
   // Read one entry of any table into TBL_DATAn and check the words
   task table_read(input table_e which, input int index, output logic [127:0] words);
+    logic [31:0] command;
+    bit refused;
+    doing = $sformatf("read of %s entry %0d", which.name(), index);
+    refused = index >= (which == TABLE_SNAPSHOT ? SNAP_SLOTS * num_alloc : num_alloc);
     table_wait_idle();
     reg_write(ADDR_TBL_INDEX, 32'(index));
     reg_write(ADDR_TBL_CMD, 32'(which) << TBL_CMD_TABLE_LSB);
     table_wait_idle();
+    reg_read(ADDR_TBL_CMD, command);
+    if (command[TBL_CMD_ERROR] !== refused)
+      tb_fail($sformatf("table read: error %b, expected %b", command[TBL_CMD_ERROR], refused));
     reg_read(ADDR_TBL_DATA0, words[31:0]);
     reg_read(ADDR_TBL_DATA1, words[63:32]);
     reg_read(ADDR_TBL_DATA2, words[95:64]);
     reg_read(ADDR_TBL_DATA3, words[127:96]);
+    doing = "";
   endtask
 
   // ------------------------------------------------------------------------
@@ -531,8 +583,13 @@ class rbl_dba_env;
   // command is busy, then tell the model. The test has stopped frame starts
   // and the upstream model.
   task settle();
+    longint deadline;
+    deadline = vif.cycle + 4 * longint'(frame_period);
     while (build_in_flight) wait_cycles(64);
-    while (vif.reports_waiting != 0 || vif.report_valid === 1'b1) wait_cycles(16);
+    while (vif.reports_waiting != 0 || vif.report_valid === 1'b1) begin
+      if (vif.cycle > deadline) tb_fail("reports still waiting to be sent");
+      wait_cycles(16);
+    end
     wait_cycles(4 * (map_records + 64) + 64);
     table_wait_idle();
     rbl_dba_model_quiet(model);
@@ -540,7 +597,16 @@ class rbl_dba_env;
 
   // Every counter, the causes and the status against the model
   task check_registers();
-    for (int n = 0; n < NUM_COUNTERS; n++) reg_check(ADDR_COUNTER0 + ADDR_W'(4 * n));
+    string counts;
+    counts = "";
+    for (int n = 0; n < NUM_COUNTERS; n++) begin
+      logic [31:0] data;
+      counter_e index;
+      index = counter_e'(n);
+      reg_read(ADDR_COUNTER0 + ADDR_W'(4 * n), data);
+      counts = {counts, $sformatf(" %s %0d", index.name(), data)};
+    end
+    metric({"counters", counts});
     reg_check(ADDR_IRQ_STATUS);
     reg_check(ADDR_STATUS);
     reg_check(ADDR_CTRL);
@@ -550,18 +616,18 @@ class rbl_dba_env;
   // Worst build time against the bound, then the result line
   task finish();
     logic [31:0] worst;
+    int bound;
+    bound = build_bound + 2 * waiting_worst;
     reg_read_raw(ADDR_BUILD_WORST, worst);
-    metric($sformatf("build_cycles_worst %0d bound %0d", worst, build_bound));
-    metric($sformatf("build_cycles_observed %0d", build_observed_worst));
-    check(worst <= 32'(build_bound), $sformatf("BUILD_WORST %0d over the bound %0d", worst, build_bound));
-    check(build_observed_worst <= longint'(build_bound),
-          $sformatf("a map was offered %0d cycles after its frame start, over the bound %0d",
-                    build_observed_worst, build_bound));
+    metric($sformatf("build_cycles_worst %0d bound %0d", worst, bound));
+    metric($sformatf("build_cycles_observed %0d reports_waiting_worst %0d", build_observed_worst, waiting_worst));
+    check(worst <= 32'(bound), $sformatf("BUILD_WORST %0d over the bound %0d", worst, bound));
     // The register counts from the frame start to the publication, a cycle
     // or two short of the first offer at the port
     if (longint'(worst) + 3 < observed_since_reset)
       tb_fail($sformatf("BUILD_WORST %0d, yet a map was first offered %0d cycles after its frame start", worst,
                         observed_since_reset));
+    foreach (cover_count[name]) metric($sformatf("cover %s %0d", name, cover_count[name]));
     if (!result_done) begin
       result_done = 1'b1;
       $display("RESULT PASS %s", test_name);

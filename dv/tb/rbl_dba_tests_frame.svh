@@ -85,12 +85,12 @@ task automatic test_slow_framer();
   env.vif.framer_beat_limit = -1;
   env.wait_cycles(env.frame_period);
 
-  // A framer so slow that maps take longer than a frame to read
-  env.vif.framer_ready_percent = 1;
+  // A framer so slow that a map of nine beats takes about three frames
+  env.vif.framer_ready_ppm = 3_000_000 / env.frame_period;
   env.run_frames(8);
   metric($sformatf("slow_framer_skipped %0d", env.outcome_count[FS_SKIPPED]));
-  check(env.outcome_count[FS_SKIPPED] > skipped_expected, "a framer at 1 % ready never caused a skipped map");
-  env.vif.framer_ready_percent = 100;
+  check(env.outcome_count[FS_SKIPPED] > skipped_expected, "a framer three frames a map never caused a skipped map");
+  env.vif.framer_ready_ppm = 1_000_000;
   env.wait_cycles(env.frame_period);
 
   // Overruns: frame starts a few cycles after a build starts
@@ -117,16 +117,12 @@ endtask
 // Reset with a transfer offered on every input port and an APB read in the
 // first cycle after it ends
 task automatic reset_with_offers(input int cycles);
-  report_in_t report;
   @(posedge env.vif.clk);
   env.vif.rst_n <= 1'b0;
   env.wait_cycles(cycles - 1);
 
   // the APB master and the upstream model start one edge after a request
-  report.entry = ENTRY_W'($urandom % env.num_alloc);
-  report.seq = '0;
-  report.occupancy = OCC_W'(1000);
-  injected_reports.push_back(report);
+  inject_report(int'($urandom % env.num_alloc), 0, 1000);
   fork
     env.reg_check(ADDR_STATUS);
   join_none
@@ -166,7 +162,7 @@ task automatic test_reset_mid_build();
     endcase
     if (round % 2 == 1) begin
       // mid-read: a slow framer has started on the map when reset comes
-      env.vif.framer_ready_percent = 5;
+      env.vif.framer_ready_ppm = 50_000;
       env.frame_pulse();
       env.wait_cycles(delay);
       while (env.vif.map_valid !== 1'b1 || env.vif.reading_map !== 1'b1) env.wait_cycles(1);
@@ -177,7 +173,7 @@ task automatic test_reset_mid_build();
     end
     metric($sformatf("reset_round %0d delay %0d mid_read %0d", round, delay, round % 2));
     reset_with_offers(2 + $urandom % 6);
-    env.vif.framer_ready_percent = 100;
+    env.vif.framer_ready_ppm = 1_000_000;
     env.wait_init();
     env.reg_write(ADDR_IRQ_ENABLE, 32'hFF);
 

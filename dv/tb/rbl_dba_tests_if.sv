@@ -68,7 +68,7 @@ interface rbl_dba_tests_if
   logic [PROFILE_W-1:0] directed_profile;
 
   // Framer model: settings
-  int framer_ready_percent;
+  int framer_ready_ppm;
   logic framer_hold;
   longint framer_beat_limit;
   // Framer model: what it has read

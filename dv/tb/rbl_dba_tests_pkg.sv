@@ -87,6 +87,13 @@ package rbl_dba_tests_pkg;
   localparam int STAT_DIRECTED_QUEUED = 98;
   localparam int STAT_MAPS_UNREAD = 99;
 
+  localparam int STAT_MAP_DIRECTED_DROPPED = 13;
+  localparam int STAT_MAP_IDLE_REASON = 15;
+  localparam int STAT_ENTRY_OVER_GRANT = 54;
+  localparam int STAT_ENTRY_BLOCKED = 55;
+  localparam int BLOCKED_UNEXPLAINED = 5;
+  localparam int IDLE_UNEXPLAINED = 16;
+
   localparam int RECORD_NONE = 0;
   localparam int RECORD_PLACED = 1;
   localparam int RECORD_DROPPED = 2;
@@ -104,6 +111,8 @@ package rbl_dba_tests_pkg;
   int unsigned seed = 1;
   bit result_done = 1'b0;
   bit trace = 1'b0;
+  // What the test was doing, for the failure message
+  string doing = "";
 
   // Upstream side: entry of each Alloc-ID, offered load and queue per entry
   int entry_of_alloc[1 << ALLOC_ID_W];
@@ -111,11 +120,29 @@ package rbl_dba_tests_pkg;
   int unsigned queue_words[MAX_ALLOC];
   longint granted_words[MAX_ALLOC];
   int unsigned dbru_words_now = RESET_DBRU_WORDS;
-  report_in_t injected_reports[$];
+
+  // Reports the tests send through the upstream model, each from a given cycle
+  typedef struct {
+    longint at;
+    report_in_t report;
+  } injected_t;
+
+  injected_t injected_reports[$];
+
+  function automatic void inject_report(input int entry, input int seq, input int unsigned occupancy,
+                                        input longint at = 0);
+    injected_t item;
+    item.at = at;
+    item.report.entry = ENTRY_W'(entry);
+    item.report.seq = SEQ_W'(seq);
+    item.report.occupancy = OCC_W'(occupancy);
+    injected_reports.push_back(item);
+  endfunction
 
   function automatic void tb_fail(input string reason);
     if (!result_done) begin
       result_done = 1'b1;
+      if (doing != "") reason = {reason, " (in ", doing, ")"};
       $display("RESULT FAIL %s: %s", test_name, reason);
       $fatal(1, "%s", reason);
     end

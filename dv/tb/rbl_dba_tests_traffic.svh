@@ -28,7 +28,7 @@ task automatic test_fixed_assured();
   logic [31:0] data;
   contract_t contract;
 
-  env.start(70);
+  env.start(700_000);
   count = env.num_alloc < 64 ? env.num_alloc : 64;
   onus = env.num_onu < 16 ? env.num_onu : 16;
   maps = map_count(32, 24, 16);
@@ -89,6 +89,9 @@ task automatic test_fixed_assured();
                       rbl_dba_model_stat(model, STAT_ENTRY_ASSURED, entry),
                       rbl_dba_model_stat(model, STAT_ENTRY_ASSURED_DUE, entry)));
 
+      check(rbl_dba_model_stat(model, STAT_ENTRY_OVER_GRANT, entry) == 0,
+            $sformatf("map %0d entry %0d: model grants beyond demand and fixed words", map, entry));
+
       // From the map itself: the fixed words arrive in every service interval
       if (contract.fixed_words != 0) begin
         index = record_index(contract.alloc_id);
@@ -121,7 +124,7 @@ task automatic test_overbooked();
   logic [31:0] data;
   contract_t contract;
 
-  env.start(60);
+  env.start(600_000);
   count = env.num_alloc < 32 ? env.num_alloc : 32;
   onus = env.num_onu < 8 ? env.num_onu : 8;
   maps = map_count(16, 12, 8);
@@ -233,23 +236,23 @@ task automatic soak_software();
     3: begin
       int entry;
       entry = int'($urandom % env.num_alloc);
-      env.table_write(entry, random_contract(entry + 1, onu_of(entry, env.num_alloc, env.num_onu)));
+      // one rewrite in four moves the entry to another Alloc-ID
+      env.table_write(entry, random_contract(entry + 1 + ($urandom % 4 == 0 ? 4096 : 0),
+                                             onu_of(entry, env.num_alloc, env.num_onu)));
     end
     4: env.reg_write(ADDR_OVERHEAD0 + ADDR_W'(4 * ($urandom % NUM_PROFILES)), 32'(16 + $urandom % 200));
     5: env.reg_write(ADDR_FRAME_WORDS, 32'(30_000 + $urandom % 35_536));
     6: env.reg_write(ADDR_PLOAMU_WORDS, 32'(1 + $urandom % 40));
     7: begin
       bit error;
-      env.apb_access(1'b0, ADDR_W'(12'h0A4 + 4 * ($urandom % 64)), 32'h0, 4'h0, data, error);
+      env.apb_access(1'b0, ADDR_COUNTER0 + ADDR_W'(4 * (NUM_COUNTERS + $urandom % 16)), 32'h0, 4'h0, data, error);
       check(error, "unmapped read without PSLVERR");
     end
     8: env.reg_write(ADDR_IRQ_STATUS, 32'($urandom % 256));
     9: begin
-      report_in_t report;
-      report.entry = ENTRY_W'($urandom % (env.num_alloc < MAX_ALLOC ? 2 * env.num_alloc : MAX_ALLOC));
-      report.seq = SEQ_W'(env.expected_seq - 1 - int'($urandom % 10));
-      report.occupancy = $urandom % 4 == 0 ? OCC_W'(OCC_MAX_REPORTED) : OCC_W'($urandom % 100_000);
-      injected_reports.push_back(report);
+      inject_report(int'($urandom % (env.num_alloc < MAX_ALLOC ? 2 * env.num_alloc : MAX_ALLOC)),
+                    (env.expected_seq + 255 - int'($urandom % 10)) % 256,
+                    $urandom % 4 == 0 ? OCC_MAX_REPORTED : $urandom % 100_000);
     end
     10: env.reg_check(ADDR_STATUS);
     default: begin
@@ -259,13 +262,54 @@ task automatic soak_software();
   endcase
 endtask
 
+// A frame start that meets, in its own cycle, an APB write, a report, an
+// ONU event and a directed request. Each transfer counts as accepted before
+// the frame start; one that a busy port delays simply misses the cycle.
+task automatic soak_frame_meeting(output int outcome);
+  longint start;
+  @(posedge env.vif.clk);
+  start = env.vif.cycle;
+  fork
+    env.reg_write(ADDR_OVERHEAD0 + ADDR_W'(4 * ($urandom % NUM_PROFILES)), 32'(16 + $urandom % 200));
+  join_none
+  @(posedge env.vif.clk);
+  inject_report(int'($urandom % env.num_alloc), (env.expected_seq + 254) % 256, $urandom % 50_000,
+                env.vif.cycle + 1);
+  @(posedge env.vif.clk);
+  env.vif.frame_start <= 1'b1;
+  fork
+    soak_onu_event();
+    soak_directed();
+  join_none
+  @(posedge env.vif.clk);
+  env.vif.frame_start <= 1'b0;
+  env.wait_cycles(1);
+  outcome = env.last_outcome;
+  env.wait_until_cycle(start + env.frame_period);
+endtask
+
+// Targets of the specification in the model's last map: no entry granted
+// beyond its demand and fixed words or its credits, and no idle word or
+// starved eligible entry that the specification does not explain
+function automatic void check_map_targets(input string where);
+  if ((rbl_dba_model_stat(model, STAT_MAP_IDLE_REASON, 0) & IDLE_UNEXPLAINED) != 0)
+    tb_fail($sformatf("%s: words left idle without a reason", where));
+  for (int e = 0; e < env.num_alloc; e++) begin
+    if (rbl_dba_model_stat(model, STAT_ENTRY_OVER_GRANT, e) != 0)
+      tb_fail($sformatf("%s: entry %0d granted %0d words beyond its demand or credit", where, e,
+                        rbl_dba_model_stat(model, STAT_ENTRY_OVER_GRANT, e)));
+    if (rbl_dba_model_stat(model, STAT_ENTRY_BLOCKED, e) == BLOCKED_UNEXPLAINED)
+      tb_fail($sformatf("%s: entry %0d eligible after surplus with words left", where, e));
+  end
+endfunction
+
 task automatic test_soak();
   int maps;
   int entries_per_onu;
   bit done;
   contract_t contract;
 
-  env.start(80);
+  env.start(800_000);
   maps = map_count(120, 60, 20);
   for (int u = 0; u < env.num_onu; u++) begin
     env.onu_event(u, ONU_ENABLE);
@@ -290,8 +334,10 @@ task automatic test_soak();
     begin
       int outcome;
       for (int map = 0; map < maps; map++) begin
-        env.vif.framer_ready_percent = 30 + int'($urandom % 71);
-        env.run_frame(outcome);
+        env.vif.framer_ready_ppm = 300_000 + int'($urandom % 700_001);
+        if (map % 4 == 3) soak_frame_meeting(outcome);
+        else env.run_frame(outcome);
+        if (outcome == FS_BUILT) check_map_targets($sformatf("map %0d", map));
       end
       done = 1'b1;
     end
@@ -311,7 +357,7 @@ task automatic test_soak();
 
   metric($sformatf("soak_maps %0d beats %0d reports %0d", maps, env.vif.beats_read, env.vif.reports_sent));
   env.vif.upstream_on = 1'b0;
-  env.vif.framer_ready_percent = 100;
+  env.vif.framer_ready_ppm = 1_000_000;
   env.settle();
   env.check_registers();
 endtask

@@ -8,9 +8,10 @@ module rbl_dba_upstream_model
 #(
     parameter int NUM_ALLOC = 256
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_frame_start,
+    input logic   i_clk,
+    input longint i_cycle,
+    input logic   i_rst_n,
+    input logic   i_frame_start,
 
     // Map stream as the framer takes it
     input logic                i_map_valid,
@@ -149,7 +150,10 @@ module rbl_dba_upstream_model
       pending.delete();
       outgoing.delete();
     end
-    while (injected_reports.size() != 0) outgoing.push_back(injected_reports.pop_front());
+    // switched off, the ONUs stop reporting
+    if (!i_on) pending.delete();
+    while (injected_reports.size() != 0 && injected_reports[0].at <= i_cycle)
+      outgoing.push_back(injected_reports.pop_front().report);
 
     // the report port, one a cycle
     if (o_report_valid && i_report_ready === 1'b1) o_reports_sent <= o_reports_sent + 1;

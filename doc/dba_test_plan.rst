@@ -1,0 +1,188 @@
+Rubellite-DBA test plan
+=======================
+
+The allocation engine is verified at its ports against the specification. A
+top-level testbench, ``rbl_dba_tb``, drives every input of ``rbl_dba`` through
+behavioral models and hands every transfer, in the order of the cycle it
+happened in, to the transaction-level reference model in C. The model predicts
+every beat of every map, every register read and the interrupt line. A few
+checks do not need the model at all and are taken straight from the
+specification, so a fault shared by the model and the design can still show.
+Expected values come from the model or the specification, never from the
+design.
+
+Testbench
+---------
+
+==========================  =================================================
+Item                        Content
+==========================  =================================================
+``rbl_dba_tb``              Top level: clock, the design, the models, and the
+                            port monitor that feeds the reference model
+``rbl_dba_tests_if``        The ports and the settings of the models, which
+                            the test package reaches through a virtual
+                            interface
+``rbl_dba_tests_pkg``       The test environment class (drivers, register
+                            and table access, port monitor, final checks)
+                            and the tests, one task each
+APB master                  One access at a time, with a check that every
+                            access completes in its first access cycle
+Framer model                Reads maps with random backpressure (ready
+                            probability in parts per million), can stop, and
+                            can stop after a given number of beats; checks
+                            the shape of each map and hands every beat to the
+                            model
+Upstream model              One queue per entry that grows once a frame by
+                            its offered load and drains by the payload of
+                            each map read out whole. Every record with the
+                            DBRu flag sends a report of the queue before that
+                            map's payload, after a round trip of 2 to 6
+                            frames per entry, at up to one report a cycle.
+                            Tests can also inject reports from a given cycle.
+==========================  =================================================
+
+The clock runs at 622.08 MHz. To keep runs short, the testbench issues frame
+starts every ``24 * NUM_ALLOC + 1,024`` cycles, the build bound plus 512,
+instead of every 77,760. Only ``dba_slow_framer`` puts frame starts closer, on
+purpose.
+
+The port monitor calls the model once per rising edge in this order: the APB
+write, report, ONU event and directed request accepted at that edge, then the
+frame start, then the map beats taken at the edge before. The model is told
+whether a build is still running at a frame start from the specification's
+bound: a build is taken to run until its map is first offered, or until
+``24 * NUM_ALLOC + 512 + 2 * R`` cycles have passed, where ``R`` is the
+testbench's upper bound of reports still waiting in the FIFO.
+
+Checks in every test
+--------------------
+
+======================================  =====================================
+Check                                   Source of the expected value
+======================================  =====================================
+Every map beat equals the model's       Model
+Header first, with the record count;    Specification
+last on the final beat only; records
+in start order without overlap
+Sequence numbers of the maps read       Specification
+follow each other from 0 after reset
+No record ends beyond ``FRAME_WORDS``   Specification
+as taken at its build start
+Every register read, PSLVERR included   Model (its mask of known bits)
+``o_irq`` at every edge where known     Model
+Every ready and valid output low in     Interface document
+every cycle of reset
+No directed request taken with eight    Model's queue
+queued
+``o_onu_ready`` low in the two cycles   Specification
+after a frame start that builds
+A refused config write, read or state   Interface document
+write sets ``TBL_CMD.ERROR``
+``BUILD_WORST`` within the bound, and   Specification
+no map first offered later than it
+======================================  =====================================
+
+Each test ends, where it can, at a quiet point (no build, no report waiting,
+no table command busy) and reads every counter, the interrupt causes and the
+status against the model. It prints ``METRIC build_cycles_worst <n> bound
+<b>`` with the bound it applied, and fails when over.
+
+Tests
+-----
+
+=========================  ====================================================
+Test                       What it checks
+=========================  ====================================================
+``dba_init_walk``          Reset, the init walk within ``2 * 8 * NUM_ALLOC``
+                           cycles, no input port ready before it ends, a
+                           frame start and a table command during the walk
+                           (ignored, and busy until the walk ends), the
+                           tables as the walk leaves them, refused commands,
+                           reset values, unmapped addresses, byte strobes,
+                           the test and clear of interrupt causes, and an
+                           empty map after the walk
+``dba_fixed_assured``      Up to 64 entries on up to 16 ONUs with fixed words
+                           (service intervals 1 to 4) and assured rates that
+                           fit the frame, with reports and backpressure. In
+                           every map, from the model's statistics, each
+                           entry gets all its fixed and assured words due and
+                           no shortfall is counted. From the maps themselves,
+                           each fixed entry has a record of its fixed words
+                           in every service interval.
+``dba_overbooked``         32 entries with about 72,000 fixed words a frame:
+                           a shortfall in every map, the frame filled to
+                           within one record of ``FRAME_WORDS`` and never
+                           beyond, and a smaller ``FRAME_WORDS`` written
+                           during a build taken from the next map
+``dba_grant_limit``        One entry alone with 100,000 words queued: records
+                           of exactly 16,383 words; a directed allocation of
+                           20,000 words cut to 16,383; fixed words one above
+                           ``16,383 - DBRU_WORDS`` refused and at the limit
+                           accepted, for two DBRu sizes
+``dba_empty_maps``         Header-only maps back to back, maps of only quiet
+                           windows (one or two a map, one the whole frame),
+                           a window longer than the frame dropped and
+                           counted, and maps whose ONUs are all in low power
+``dba_record_limit``       Every entry wants a DBRu record and four directed
+                           allocations are queued each map: each map holds
+                           exactly ``MAP_RECORDS`` records and record cuts
+                           are counted
+``dba_slow_framer``        A stopped framer: two maps built, the next frame
+                           starts skipped; the maps read afterwards are the
+                           ones built. The last beat of a map taken in the
+                           cycle of a frame start (skipped) and a frame start
+                           in the next cycle (built). A framer that takes
+                           three frames a map. A frame start a few cycles
+                           into a build (overrun).
+``dba_reset_mid_build``    Resets at the start, middle and end of a build and
+                           while the framer is in the middle of a map, each
+                           followed by an APB read, a report, an ONU event, a
+                           directed request and a frame start in the first
+                           cycle after reset; the tables are written again
+                           and maps follow
+``dba_soak``               Random contracts on every entry (a few out of ONU
+                           order, a few refused), reports from the upstream
+                           model, random ONU events, directed requests,
+                           injected reports in and out of the window, config
+                           rewrites (some moving the entry), register writes,
+                           unmapped accesses and backpressure; every fourth
+                           frame start meets an APB write, a report, an ONU
+                           event and a directed request in its own cycle. In
+                           every map the model's statistics show no entry
+                           granted beyond its demand and fixed words or its
+                           credits, and no idle word or starved entry that
+                           the specification does not explain.
+=========================  ====================================================
+
+Cover points
+------------
+
+The testbench counts each condition below where it happens and prints it as
+``METRIC cover <name> <count>`` at the end of a passing run.
+
+==============================  ==============================================
+Cover point                     Test that aims at it
+==============================  ==============================================
+``frame_start_built``           every test
+``frame_start_ignored``         ``dba_init_walk``, ``dba_reset_mid_build``
+``frame_start_skipped``         ``dba_slow_framer``
+``frame_start_overrun``         ``dba_slow_framer``
+``frame_start_with_last_beat``  ``dba_slow_framer``
+``frame_start_with_report``     ``dba_soak``
+``frame_start_with_onu_event``  ``dba_soak``
+``frame_start_with_directed``   ``dba_soak``
+``frame_start_with_apb_write``  ``dba_soak``
+``reset_in_build``              ``dba_reset_mid_build``
+``reset_in_map_read``           ``dba_reset_mid_build``
+==============================  ==============================================
+
+Running
+-------
+
+The testbench takes the parameters ``NUM_ALLOC``, ``NUM_ONU``,
+``MAP_RECORDS`` and ``G_START`` of the build, and the plusargs ``+TEST=<name>``,
+``+SEED=<n>``, ``+MAPS=<n>`` (maps of the tests that run a fixed number) and
+``+TRACE`` (frame starts and beats). The regression list
+``dv/tests/cases/dba_regress.list`` runs every test in the three builds, and
+the soak with a second seed. Runs that fail and are known stand in
+``dv/tests/cases/dba_known_issues.list``.
