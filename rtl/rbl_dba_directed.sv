@@ -159,7 +159,6 @@ module rbl_dba_directed
         STEP_DONE: begin
           step_r <= STEP_IDLE;
         end
-        default: step_r <= STEP_IDLE;
       endcase
     end
   end
@@ -254,7 +253,7 @@ module rbl_dba_directed
 
   a_pointers :
   assert property (32'(count_r) <= DIRECTED_DEPTH
-      && 32'(PTR_W'(tail_r - head_r)) == 32'(count_r) % DIRECTED_DEPTH)
+      && 32'(tail_r - head_r) == 32'(count_r) % DIRECTED_DEPTH)
   else $error("directed queue pointers disagree with its count");
 
   // Capacity and records

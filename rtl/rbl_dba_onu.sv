@@ -70,7 +70,6 @@ module rbl_dba_onu
           ONU_FWI_ON:        state_r[event_index].fwi <= 1'b1;
           ONU_FWI_OFF:       state_r[event_index].fwi <= 1'b0;
           ONU_PLOAMU:        state_r[event_index].ploamu <= 1'b1;
-          default:           ;
         endcase
       end
     end
