@@ -251,9 +251,13 @@ module rbl_dba_directed
   assert property (!(o_placed && o_dropped))
   else $error("directed request placed and dropped at once");
 
+  logic [PTR_W-1:0] queue_span;
+
+  assign queue_span = tail_r - head_r;
+
   a_pointers :
   assert property (32'(count_r) <= DIRECTED_DEPTH
-      && 32'(tail_r - head_r) == 32'(count_r) % DIRECTED_DEPTH)
+      && 32'(queue_span) == 32'(count_r) % DIRECTED_DEPTH)
   else $error("directed queue pointers disagree with its count");
 
   // Capacity and records
