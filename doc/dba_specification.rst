@@ -280,8 +280,11 @@ directed requests. For an entry with a record:
 
 For every entry, with or without a record, layout writes snapshot slot
 ``m mod 8``: ``G`` before this map's payload, tag ``m mod 256`` and valid set
-when the entry has a DBRu record in the map, valid clear otherwise. It also
-clears the per-map fields. PLOAMu pending is cleared for every ONU whose
+when the entry has a DBRu record in the map, valid clear otherwise. An
+invalid slot gets the same ``G`` and tag. Layout also clears the per-map
+fields of every active entry. An inactive entry never has a record, and its
+state is not written, because pass 1 and surplus leave its per-map fields
+clear. PLOAMu pending is cleared for every ONU whose
 PLOAMu flag was placed. The map is published with its sequence number and
 record count, ``CNT_MAPS`` counts and ``IRQ_MAP`` is raised. The map's beats
 are the directed records in queue order, then the layout records in table
