@@ -1,0 +1,2 @@
+// Unit bench of the allocation passes
+rbl_dba_pass_tb.sv

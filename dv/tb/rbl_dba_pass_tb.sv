@@ -1,0 +1,829 @@
+`timescale 1ps / 1fs
+
+// Unit testbench of the allocation passes
+//
+// Behavioral tables answer the unit's reads one cycle later and put random
+// data on the read outputs in every other cycle. Before each build we copy
+// the tables into a plain sequential model of pass 1 and the surplus
+// classes, written from the specification, and after the build we compare
+// every state and report entry and the event counts. Between builds we stand
+// in for layout (G grows by the payload, per-map fields clear) and change
+// configs, reports, ONU states and build values at random.
+module rbl_dba_pass_tb
+  import rbl_dba_pkg::*;
+#(
+    parameter int NUM_ALLOC   = 64,
+    parameter int NUM_ONU     = 16,
+    parameter int MAP_RECORDS = 64
+);
+
+  localparam int ALLOC_W = $clog2(NUM_ALLOC);
+  localparam int ONU_IDX_W = $clog2(NUM_ONU);
+  localparam int PERIOD_PS = 1608;
+  localparam longint G_MASK = (64'd1 << G_W) - 1;
+  localparam int BUDGET = 24 * NUM_ALLOC + 512;
+
+  // ------------------------------------------------------------------------
+  // Clock, reset, slot
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic slot;
+
+  always #(PERIOD_PS / 2) clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot <= 1'b0;
+    else slot <= ~slot;
+  end
+
+  // ------------------------------------------------------------------------
+  // The unit
+
+  logic                       build_start;
+  logic                       pass1_start;
+  logic                       pass1_done;
+  logic                       surplus_start;
+  logic                       surplus_done;
+  build_cfg_t                 build_cfg;
+  logic       [  ALLOC_W-1:0] rotation;
+  logic       [   WORD_W-1:0] free_init;
+  logic       [  COUNT_W-1:0] records_init;
+  logic                       cfg_rd_en;
+  logic       [  ALLOC_W-1:0] cfg_rd_addr;
+  config_t                    cfg_rd_data;
+  logic                       state_rd_en;
+  logic       [  ALLOC_W-1:0] state_rd_addr;
+  state_t                     state_rd_data;
+  logic                       state_rd_new;
+  logic                       state_wr_en;
+  logic       [  ALLOC_W-1:0] state_wr_addr;
+  state_t                     state_wr_data;
+  logic                       state_wr_clear_new;
+  logic                       rep_rd_en;
+  logic       [  ALLOC_W-1:0] rep_rd_addr;
+  report_t                    rep_rd_data;
+  logic                       rep_wr_en;
+  logic       [  ALLOC_W-1:0] rep_wr_addr;
+  report_t                    rep_wr_data;
+  logic       [ONU_IDX_W-1:0] onu_index;
+  onu_state_t                 onu_state;
+  logic                       shortfall;
+  logic                       record_cut;
+
+  rbl_dba_pass #(
+      .NUM_ALLOC  (NUM_ALLOC),
+      .NUM_ONU    (NUM_ONU),
+      .MAP_RECORDS(MAP_RECORDS)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_slot              (slot),
+      .i_build_start       (build_start),
+      .i_pass1_start       (pass1_start),
+      .o_pass1_done        (pass1_done),
+      .i_surplus_start     (surplus_start),
+      .o_surplus_done      (surplus_done),
+      .i_build_cfg         (build_cfg),
+      .i_rotation          (rotation),
+      .i_free_init         (free_init),
+      .i_records_init      (records_init),
+      .o_cfg_rd_en         (cfg_rd_en),
+      .o_cfg_rd_addr       (cfg_rd_addr),
+      .i_cfg_rd_data       (cfg_rd_data),
+      .o_state_rd_en       (state_rd_en),
+      .o_state_rd_addr     (state_rd_addr),
+      .i_state_rd_data     (state_rd_data),
+      .i_state_rd_new      (state_rd_new),
+      .o_state_wr_en       (state_wr_en),
+      .o_state_wr_addr     (state_wr_addr),
+      .o_state_wr_data     (state_wr_data),
+      .o_state_wr_clear_new(state_wr_clear_new),
+      .o_rep_rd_en         (rep_rd_en),
+      .o_rep_rd_addr       (rep_rd_addr),
+      .i_rep_rd_data       (rep_rd_data),
+      .o_rep_wr_en         (rep_wr_en),
+      .o_rep_wr_addr       (rep_wr_addr),
+      .o_rep_wr_data       (rep_wr_data),
+      .o_onu_index         (onu_index),
+      .i_onu_state         (onu_state),
+      .o_shortfall         (shortfall),
+      .o_record_cut        (record_cut)
+  );
+
+  // ------------------------------------------------------------------------
+  // Behavioral tables
+
+  config_t    cfg_mem  [NUM_ALLOC];
+  state_t     state_mem[NUM_ALLOC];
+  bit         new_mem  [NUM_ALLOC];
+  report_t    rep_mem  [NUM_ALLOC];
+  onu_state_t onu_mem  [  NUM_ONU];
+
+  assign onu_state = onu_mem[onu_index];
+
+  // Read data lives one cycle; at any other time the outputs carry noise
+  always_ff @(posedge clk) begin
+    cfg_rd_data <= cfg_rd_en ? cfg_mem[cfg_rd_addr] :
+        config_t'(CONFIG_W'({$urandom, $urandom, $urandom, $urandom}));
+    state_rd_data <= state_rd_en ? state_mem[state_rd_addr] :
+        state_t'(STATE_W'({$urandom, $urandom, $urandom, $urandom}));
+    state_rd_new <= state_rd_en ? new_mem[state_rd_addr] : 1'($urandom);
+    rep_rd_data <= rep_rd_en ? rep_mem[rep_rd_addr] : report_t'(REPORT_W'({$urandom, $urandom}));
+    if (state_wr_en) begin
+      state_mem[state_wr_addr] <= state_wr_data;
+      if (state_wr_clear_new) new_mem[state_wr_addr] <= 1'b0;
+    end
+    if (rep_wr_en) rep_mem[rep_wr_addr] <= rep_wr_data;
+  end
+
+  // Slot discipline seen from the table side
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if ((cfg_rd_en || state_rd_en || rep_rd_en) && slot) tb_fail("read in slot B");
+      if ((state_wr_en || rep_wr_en) && !slot) tb_fail("write in slot A");
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Results
+
+  string test_name;
+  int unsigned seed;
+  bit result_done = 1'b0;
+
+  function automatic void tb_fail(input string reason);
+    if (!result_done) begin
+      result_done = 1'b1;
+      $display("RESULT FAIL %s: %s", test_name, reason);
+      $fatal(1, "%s", reason);
+    end
+  endfunction
+
+  task automatic tb_pass();
+    if (!result_done) begin
+      result_done = 1'b1;
+      $display("RESULT PASS %s", test_name);
+    end
+    $finish;
+  endtask
+
+  function automatic void metric(input string key, input string value);
+    $display("METRIC %s %s %s", test_name, key, value);
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Model of pass 1 and surplus
+
+  config_t m_cfg                [NUM_ALLOC];
+  state_t  m_state              [NUM_ALLOC];
+  bit      m_new                [NUM_ALLOC];
+  report_t m_rep                [NUM_ALLOC];
+  int      m_shortfalls;
+  int      m_cuts;
+
+  // What the model saw, so a test can show it reached its cases
+  int      seen_fill_passes;
+  int      seen_share_passes;
+  int      seen_surplus_records;
+  int      seen_surplus_grants;
+  int      seen_report_clears;
+  int      seen_new_resets;
+  int      seen_lim_caps;
+  int      seen_records_full;
+  int      seen_shortfalls;
+  int      seen_reserved_shares;
+  int      seen_cuts;
+
+  function automatic string show_state(input state_t s);
+    return $sformatf(
+        "G %0d AC %0d MC %0d rem %0d si %0d dp %0d demand %0d payload %0d dbru %0d record %0d",
+        s.grant_count,
+        s.assured_credit,
+        s.max_credit,
+        s.share_rem,
+        s.si_phase,
+        s.dbru_phase,
+        s.demand,
+        s.payload,
+        s.dbru_due,
+        s.has_record
+    );
+  endfunction
+
+  function automatic string show_report(input report_t r);
+    return $sformatf("valid %0d occupancy %0d Gref %0d", r.valid, r.occupancy, r.grant_ref);
+  endfunction
+
+  function automatic longint min2(input longint a, input longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic bit m_active(input int e);
+    return m_cfg[e].enable && onu_mem[m_cfg[e].onu].enabled;
+  endfunction
+
+  function automatic bit m_eligible(input int e, input int cls);
+    return m_active(e) && !onu_mem[m_cfg[e].onu].low_power && int'(m_cfg[e].surplus_class) == cls &&
+        m_cfg[e].weight != 0 && m_state[e].demand != 0 && m_state[e].max_credit != 0;
+  endfunction
+
+  function automatic void model_build(input int rot, input int free_start, input int records_start);
+    longint free = free_start;
+    int records = records_start;
+    bit onu_seen[NUM_ONU];
+    bit onu_record[NUM_ONU];
+    longint weight_sum[NUM_CLASSES];
+    longint reserve[NUM_CLASSES];
+    longint dbru_words = build_cfg.dbru_words;
+    longint ploamu_words = build_cfg.ploamu_words;
+
+    m_shortfalls = 0;
+    m_cuts = 0;
+    foreach (onu_seen[u]) begin
+      onu_seen[u]   = 0;
+      onu_record[u] = 0;
+    end
+    foreach (weight_sum[c]) weight_sum[c] = 0;
+
+    // Pass 1
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      config_t c = m_cfg[e];
+      onu_state_t o = onu_mem[c.onu];
+      state_t s = m_state[e];
+      longint ac, mc, demand, used, fixed_cost, lim, avail, wf, gf, ga, wfc, wa;
+      bit fixed_due, dbru_due, first, wanted, need, fits, made, cut;
+
+      if (!m_active(e)) continue;
+
+      if (m_new[e]) begin
+        s.assured_credit = 0;
+        s.max_credit = 0;
+        s.share_rem = 0;
+        s.si_phase = 0;
+        s.dbru_phase = 0;
+        m_new[e] = 0;
+        seen_new_resets++;
+      end
+
+      ac = min2(longint'(s.assured_credit) + c.assured_rate, c.assured_bucket);
+      mc = min2(longint'(s.max_credit) + c.max_rate, c.max_bucket);
+
+      fixed_due = s.si_phase == 0;
+      dbru_due = c.dbru_period != 0 && s.dbru_phase == 0;
+      s.si_phase = (int'(s.si_phase) + 1) % (int'(c.service_interval) + 1);
+      s.dbru_phase = c.dbru_period == 0 ? 0 : (int'(s.dbru_phase) + 1) % int'(c.dbru_period);
+
+      if (!c.reporting) begin
+        demand = (64'd1 << 24) - 1;
+      end else if (!m_rep[e].valid) begin
+        demand = 0;
+      end else begin
+        used = (longint'(s.grant_count) - longint'(m_rep[e].grant_ref)) & G_MASK;
+        if (used >= m_rep[e].occupancy) begin
+          m_rep[e].valid = 0;
+          demand = 0;
+          seen_report_clears++;
+        end else begin
+          demand = longint'(m_rep[e].occupancy) - used;
+        end
+      end
+
+      first = !onu_seen[c.onu];
+      onu_seen[c.onu] = 1;
+      wanted = dbru_due || (first && (o.ploamu || o.fwi));
+      fixed_cost = dbru_due ? dbru_words : 0;
+      if (!onu_record[c.onu]) begin
+        fixed_cost += build_cfg.overhead[o.profile] + (o.ploamu ? ploamu_words : 0);
+      end
+
+      lim = GRANT_MAX - (dbru_due ? dbru_words : 0);
+      avail = free - fixed_cost;
+      fits = fixed_cost <= free;
+      wf = fixed_due ? c.fixed_words : 0;
+      if (!fits || o.low_power) begin
+        gf = 0;
+        ga = 0;
+      end else begin
+        gf = min2(min2(wf, avail), lim);
+        ga = min2(min2(demand - min2(demand, gf), ac), min2(avail - gf, lim - gf));
+      end
+      if (wf > lim) seen_lim_caps++;
+
+      // What the entry was owed, for the shortfall
+      wa  = min2(demand - min2(demand, wf), ac);
+      wfc = min2(wf, lim);
+      wa  = min2(wa, lim - wfc);
+      if (!o.low_power && gf + ga < wfc + wa) m_shortfalls++;
+
+      need = wanted || gf + ga > 0;
+      made = need && fits && records < MAP_RECORDS;
+      cut  = need && records >= MAP_RECORDS;
+      if (cut) begin
+        m_cuts++;
+        seen_records_full++;
+      end
+      if (!made) begin
+        gf = 0;
+        ga = 0;
+      end
+
+      s.payload = 0;
+      s.has_record = 0;
+      s.dbru_due = 0;
+      if (made) begin
+        free -= fixed_cost + gf + ga;
+        records++;
+        onu_record[c.onu] = 1;
+        s.payload = GRANT_W'(gf + ga);
+        s.has_record = 1;
+        s.dbru_due = dbru_due;
+        ac -= ga;
+        mc -= min2(mc, gf + ga);
+      end
+      demand = demand - min2(demand, gf) - ga;
+      s.assured_credit = CREDIT_W'(ac);
+      s.max_credit = CREDIT_W'(mc);
+      s.demand = OCC_W'(demand);
+      m_state[e] = s;
+
+      if (!o.low_power && c.surplus_class != CLASS_NONE && c.weight != 0 && demand > 0 && mc > 0)
+      begin
+        weight_sum[int'(c.surplus_class)-1] += c.weight;
+      end
+    end
+
+    // Burst reserve of each class: every ONU with an eligible entry of the
+    // class and no record after pass 1, once
+    foreach (reserve[c]) reserve[c] = 0;
+    for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
+      for (int u = 0; u < NUM_ONU; u++) begin
+        bit counted = 0;
+        for (int e = 0; e < NUM_ALLOC; e++) begin
+          if (!counted && int'(m_cfg[e].onu) == u && !onu_record[u] && m_eligible(e, cls)) begin
+            reserve[cls-1] += build_cfg.overhead[onu_mem[u].profile]
+                + (onu_mem[u].ploamu ? ploamu_words : 0);
+            counted = 1;
+          end
+        end
+      end
+    end
+
+    // Surplus, one class after the other
+    for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
+      longint share;
+      if (weight_sum[cls-1] == 0) continue;
+      share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
+      if (reserve[cls-1] > 0) seen_reserved_shares++;
+      for (int fill = 0; fill < 2; fill++) begin
+        if (fill) begin
+          bit any = 0;
+          for (int e = 0; e < NUM_ALLOC; e++) any |= m_eligible(e, cls);
+          if (!(free > 0 && any)) break;
+          seen_fill_passes++;
+        end else begin
+          seen_share_passes++;
+        end
+        for (int k = 0; k < NUM_ALLOC; k++) begin
+          int e = (rot + k) % NUM_ALLOC;
+          config_t c = m_cfg[e];
+          onu_state_t o = onu_mem[c.onu];
+          state_t s = m_state[e];
+          longint want, lim, fixed_cost, g;
+          if (!m_eligible(e, cls)) continue;
+          if (!fill) begin
+            longint q = longint'(c.weight) * share + s.share_rem;
+            want = q >> 16;
+            s.share_rem = REM_W'(q & 16'hFFFF);
+          end else begin
+            want = s.demand;
+          end
+          lim = GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload;
+          fixed_cost = 0;
+          if (!s.has_record && !onu_record[c.onu]) begin
+            fixed_cost = build_cfg.overhead[o.profile] + (o.ploamu ? ploamu_words : 0);
+          end
+          if (fixed_cost > free) begin
+            g = 0;
+          end else begin
+            g = min2(min2(min2(want, s.demand), min2(s.max_credit, free - fixed_cost)), lim);
+          end
+          if (g > 0 && !s.has_record && records >= MAP_RECORDS) begin
+            m_cuts++;
+            seen_records_full++;
+            g = 0;
+          end
+          if (g > 0) begin
+            seen_surplus_grants++;
+            s.payload = GRANT_W'(s.payload + g);
+            free -= fixed_cost + g;
+            s.max_credit = CREDIT_W'(s.max_credit - g);
+            s.demand = OCC_W'(s.demand - g);
+            if (!s.has_record) begin
+              s.has_record = 1;
+              records++;
+              onu_record[c.onu] = 1;
+              seen_surplus_records++;
+            end
+          end
+          m_state[e] = s;
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Stimulus
+
+  typedef enum {
+    MIX_RANDOM,
+    MIX_SATURATE,
+    MIX_RECORDS,
+    MIX_BUDGET
+  } mix_e;
+
+  mix_e mix;
+  int   build_number;
+
+  function automatic int pick(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit rare();
+    return $urandom % NUM_ALLOC < 4;
+  endfunction
+
+  function automatic logic [15:0] pick_rate();
+    case ($urandom % 6)
+      0: return 16'd0;
+      1: return 16'($urandom % 64);
+      2: return 16'($urandom % 2048);
+      3: return 16'($urandom % 20000);
+      4: return 16'hFFFF;
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  function automatic void random_config(input int e, input int onu);
+    config_t c = '0;
+    c.alloc_id = ALLOC_ID_W'($urandom);
+    c.onu = ONU_W'(onu);
+    c.enable = mix == MIX_BUDGET || chance(90);
+    c.reporting = mix == MIX_BUDGET ? 1'b0 : chance(70);
+    c.surplus_class = surplus_class_e'(mix == MIX_BUDGET ? pick(1, 5) : pick(0, 5));
+    c.weight = mix == MIX_BUDGET ?
+        WEIGHT_W'(pick(1, 255)) : (chance(10) ? '0 : WEIGHT_W'($urandom));
+    c.service_interval = PHASE_W'($urandom);
+    c.dbru_period = PHASE_W'($urandom);
+    // Pass 1 loads that mostly fit the frame, with a few heavy entries in
+    // every table whatever its size
+    if (rare()) begin
+      c.fixed_words = mix == MIX_SATURATE ? '0 : GRANT_W'(GRANT_MAX - ($urandom % 300));
+      c.assured_rate = pick_rate();
+      c.assured_bucket = pick_rate();
+    end else begin
+      c.fixed_words = chance(45) ? '0 : GRANT_W'($urandom % (16000 / NUM_ALLOC + 1));
+      c.assured_rate = chance(30) ? '0 : CREDIT_W'($urandom % (24000 / NUM_ALLOC + 1));
+      c.assured_bucket = CREDIT_W'($urandom % (48000 / NUM_ALLOC + 1));
+    end
+    c.max_rate   = pick_rate();
+    c.max_bucket = pick_rate();
+    if (mix == MIX_SATURATE || mix == MIX_BUDGET) begin
+      c.max_rate   = 16'hFFFF;
+      c.max_bucket = 16'hFFFF;
+    end
+    // Every class leaves capacity and a light entry with credit after its
+    // share pass, so each of the five classes takes both passes
+    if (mix == MIX_BUDGET) begin
+      c.fixed_words = '0;
+      c.assured_rate = '0;
+      c.assured_bucket = '0;
+      c.dbru_period = '0;
+      c.max_bucket = CREDIT_W'(pick(1, 24000 / NUM_ALLOC));
+      c.max_rate = c.max_bucket;
+      if (chance(50)) c.weight = WEIGHT_W'(pick(1, 4));
+    end
+    cfg_mem[e] = c;
+    new_mem[e] = 1'b1;
+  endfunction
+
+  function automatic void random_report(input int e);
+    report_t r;
+    longint  occ = $urandom % 4 == 0 ? longint'($urandom % 500) : longint'($urandom % OCC_CLAMP);
+    longint  back = $urandom % 2 == 0 ? longint'($urandom % 200) : longint'($urandom % (occ + 500));
+    r.valid = 1'b1;
+    r.occupancy = OCC_W'(occ);
+    r.grant_ref = G_W'((longint'(state_mem[e].grant_count) - back) & G_MASK);
+    rep_mem[e] = r;
+  endfunction
+
+  function automatic void random_onu(input int u);
+    onu_state_t o;
+    o.enabled = mix == MIX_BUDGET || chance(92);
+    o.low_power = mix != MIX_BUDGET && chance(12);
+    o.fwi = chance(10);
+    o.ploamu = chance(12);
+    o.profile = PROFILE_W'($urandom);
+    onu_mem[u] = o;
+  endfunction
+
+  function automatic void random_build_cfg();
+    build_cfg.dbru_words   = chance(70) ? RESET_DBRU_WORDS : DBRU_W'($urandom);
+    build_cfg.ploamu_words = chance(70) ? RESET_PLOAMU_WORDS : PLOAMU_W'($urandom);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      build_cfg.overhead[p] = chance(50) ? RESET_OVERHEAD / OVERHEAD_W'(NUM_ONU / 16) :
+          OVERHEAD_W'($urandom % (12000 / NUM_ONU + 1));
+    end
+    case (mix)
+      MIX_SATURATE: build_cfg.frame_words = WORD_W'(pick(10000, 65535));
+      MIX_BUDGET: build_cfg.frame_words = 16'hFFFF;
+      default: build_cfg.frame_words = chance(20) ? 16'hFFFF : WORD_W'($urandom);
+    endcase
+    if (mix == MIX_BUDGET) begin
+      build_cfg.ploamu_words = '0;
+      build_cfg.overhead = '0;
+    end
+  endfunction
+
+  // Tables as the init walk and a random history would leave them
+  function automatic void random_tables();
+    int onu = 0;
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      state_t s = '0;
+      if (chance(30)) onu = pick(0, NUM_ONU - 1);
+      random_config(e, onu);
+      new_mem[e] = chance(50);
+      s.grant_count = G_W'($urandom);
+      s.assured_credit = CREDIT_W'($urandom);
+      s.max_credit = CREDIT_W'($urandom);
+      s.share_rem = REM_W'($urandom);
+      s.si_phase = PHASE_W'($urandom % (int'(cfg_mem[e].service_interval) + 1));
+      s.dbru_phase = cfg_mem[e].dbru_period == 0 ? '0 :
+          PHASE_W'($urandom % int'(cfg_mem[e].dbru_period));
+      state_mem[e] = s;
+      rep_mem[e] = '0;
+      if (chance(60)) random_report(e);
+    end
+    for (int u = 0; u < NUM_ONU; u++) random_onu(u);
+  endfunction
+
+  // Layout's part: G grows by the payload, per-map fields clear
+  function automatic void stand_in_layout();
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      if (state_mem[e].has_record) begin
+        state_mem[e].grant_count = state_mem[e].grant_count + G_W'(state_mem[e].payload);
+      end
+      state_mem[e].demand = '0;
+      state_mem[e].payload = '0;
+      state_mem[e].dbru_due = 1'b0;
+      state_mem[e].has_record = 1'b0;
+    end
+  endfunction
+
+  function automatic void change_between_builds();
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      if (chance(5)) random_config(e, chance(50) ? int'(cfg_mem[e].onu) : pick(0, NUM_ONU - 1));
+      if (chance(25)) random_report(e);
+    end
+    for (int u = 0; u < NUM_ONU; u++) begin
+      if (chance(10)) random_onu(u);
+    end
+    if (chance(30)) random_build_cfg();
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // One build
+
+  int shortfall_seen;
+  int cut_seen;
+  int shortfall_base;
+  int cut_base;
+  bit counting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shortfall_seen <= 0;
+      cut_seen <= 0;
+    end else if (counting) begin
+      if (shortfall) shortfall_seen <= shortfall_seen + 1;
+      if (record_cut) cut_seen <= cut_seen + 1;
+    end
+  end
+
+  int pass1_cycles_worst;
+  int surplus_cycles_worst;
+  int build_cycles_worst;
+
+  task automatic wait_done(input bit surplus, output int cycles);
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > BUDGET) tb_fail($sformatf("no done within %0d cycles", BUDGET));
+    end while (!(surplus ? surplus_done : pass1_done));
+  endtask
+
+  task automatic run_build(input bit abort);
+    int rot = build_number % NUM_ALLOC;
+    int free_start;
+    int records_start;
+    int pass1_cycles;
+    int surplus_cycles;
+    int gap;
+
+    free_start = build_cfg.frame_words;
+    if (chance(30)) free_start = pick(0, free_start);
+    records_start = 0;
+    if (mix == MIX_RECORDS) records_start = pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
+    else if (chance(20)) records_start = pick(0, 8);
+
+    // The model starts from the tables as they are now
+    m_cfg   = cfg_mem;
+    m_state = state_mem;
+    m_new   = new_mem;
+    m_rep   = rep_mem;
+    model_build(rot, free_start, records_start);
+
+    @(posedge clk);
+    rotation <= ALLOC_W'(rot);
+    build_start <= 1'b1;
+    @(posedge clk);
+    build_start <= 1'b0;
+    free_init <= WORD_W'(free_start);
+    records_init <= COUNT_W'(records_start);
+    repeat (pick(1, 6)) @(posedge clk);
+    shortfall_base = shortfall_seen;
+    cut_base = cut_seen;
+    counting <= 1'b1;
+    pass1_start <= 1'b1;
+    @(posedge clk);
+    pass1_start <= 1'b0;
+    wait_done(1'b0, pass1_cycles);
+    gap = pick(1, 4);
+    repeat (gap) @(posedge clk);
+    if (abort) begin
+      surplus_start <= 1'b1;
+      @(posedge clk);
+      surplus_start <= 1'b0;
+      repeat (pick(1, 20 * NUM_ALLOC)) @(posedge clk);
+      rst_n <= 1'b0;
+      counting <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      return;
+    end
+    surplus_start <= 1'b1;
+    @(posedge clk);
+    surplus_start <= 1'b0;
+    wait_done(1'b1, surplus_cycles);
+    repeat (4) @(posedge clk);
+    counting <= 1'b0;
+    @(posedge clk);
+
+    // The tables against the model
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      if (state_mem[e] !== m_state[e]) begin
+        tb_fail($sformatf(
+                "build %0d entry %0d state %s, model %s",
+                build_number,
+                e,
+                show_state(
+                    state_mem[e]
+                ),
+                show_state(
+                    m_state[e]
+                )
+                ));
+      end
+      if (new_mem[e] !== m_new[e]) begin
+        tb_fail($sformatf(
+                "build %0d entry %0d new flag %0d, model %0d", build_number, e, new_mem[e], m_new[e]
+                ));
+      end
+      if (rep_mem[e] !== m_rep[e]) begin
+        tb_fail($sformatf(
+                "build %0d entry %0d report %s, model %s",
+                build_number,
+                e,
+                show_report(
+                    rep_mem[e]
+                ),
+                show_report(
+                    m_rep[e]
+                )
+                ));
+      end
+    end
+    if (shortfall_seen - shortfall_base != m_shortfalls) begin
+      tb_fail($sformatf(
+              "build %0d shortfalls %0d, model %0d",
+              build_number,
+              shortfall_seen - shortfall_base,
+              m_shortfalls
+              ));
+    end
+    if (cut_seen - cut_base != m_cuts) begin
+      tb_fail($sformatf(
+              "build %0d record cuts %0d, model %0d", build_number, cut_seen - cut_base, m_cuts));
+    end
+    seen_shortfalls += m_shortfalls;
+    seen_cuts += m_cuts;
+
+    if (pass1_cycles > pass1_cycles_worst) pass1_cycles_worst = pass1_cycles;
+    if (surplus_cycles > surplus_cycles_worst) surplus_cycles_worst = surplus_cycles;
+    if (pass1_cycles + surplus_cycles > build_cycles_worst) begin
+      build_cycles_worst = pass1_cycles + surplus_cycles;
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Tests
+
+  initial begin
+    int builds;
+    int aborts;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_pass_random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    case (test_name)
+      "unit_pass_random":   mix = MIX_RANDOM;
+      "unit_pass_saturate": mix = MIX_SATURATE;
+      "unit_pass_records":  mix = MIX_RECORDS;
+      "unit_pass_budget":   mix = MIX_BUDGET;
+      default: begin
+        test_name = {test_name, " (unknown test)"};
+        tb_fail("no such test");
+      end
+    endcase
+    builds = mix == MIX_BUDGET ? 6 : (NUM_ALLOC >= 1024 ? 12 : 30);
+
+    rst_n = 1'b0;
+    build_start = 1'b0;
+    pass1_start = 1'b0;
+    surplus_start = 1'b0;
+    counting = 1'b0;
+    free_init = '0;
+    records_init = '0;
+    rotation = '0;
+    build_number = int'($urandom % 1024);
+    random_build_cfg();
+    random_tables();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    aborts = 0;
+    for (int b = 0; b < builds; b++) begin
+      bit abort;
+      abort = mix == MIX_RANDOM && b > 0 && chance(8);
+      run_build(abort);
+      if (abort) aborts++;
+      stand_in_layout();
+      change_between_builds();
+      build_number++;
+    end
+
+    metric("builds", $sformatf("%0d", builds));
+    metric("aborted_builds", $sformatf("%0d", aborts));
+    metric("pass1_cycles_worst", $sformatf("%0d", pass1_cycles_worst));
+    metric("surplus_cycles_worst", $sformatf("%0d", surplus_cycles_worst));
+    metric("pass_cycles_worst", $sformatf("%0d", build_cycles_worst));
+    metric("share_passes", $sformatf("%0d", seen_share_passes));
+    metric("fill_passes", $sformatf("%0d", seen_fill_passes));
+    metric("surplus_grants", $sformatf("%0d", seen_surplus_grants));
+    metric("surplus_records", $sformatf("%0d", seen_surplus_records));
+    metric("report_clears", $sformatf("%0d", seen_report_clears));
+    metric("new_config_resets", $sformatf("%0d", seen_new_resets));
+    metric("record_limit_hits", $sformatf("%0d", seen_records_full));
+    metric("fixed_words_capped", $sformatf("%0d", seen_lim_caps));
+    metric("shortfalls", $sformatf("%0d", seen_shortfalls));
+    metric("reserved_shares", $sformatf("%0d", seen_reserved_shares));
+    metric("record_cuts", $sformatf("%0d", seen_cuts));
+
+    // Each test must reach what it is about
+    if (seen_share_passes == 0 || seen_surplus_grants == 0) tb_fail("no surplus grant made");
+    if (mix != MIX_BUDGET && seen_reserved_shares == 0) tb_fail("no share with a burst reserve");
+    if (seen_new_resets == 0) tb_fail("no config reset");
+    if (mix != MIX_BUDGET && seen_report_clears == 0) tb_fail("no report cleared");
+    if (mix == MIX_RECORDS && seen_records_full == 0) tb_fail("record limit never reached");
+    if ((mix == MIX_SATURATE || mix == MIX_BUDGET) && seen_fill_passes == 0)
+      tb_fail("no fill pass");
+    if (mix == MIX_BUDGET && surplus_cycles_worst < 20 * NUM_ALLOC) begin
+      tb_fail($sformatf("budget test ran only %0d surplus cycles", surplus_cycles_worst));
+    end
+
+    // Our part of the build: pass 1, ten surplus passes and five divides
+    if (build_cycles_worst > 22 * NUM_ALLOC + 256) begin
+      tb_fail($sformatf("passes took %0d cycles", build_cycles_worst));
+    end
+    tb_pass();
+  end
+
+endmodule

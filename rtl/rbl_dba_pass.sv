@@ -1,0 +1,770 @@
+// Pass 1 and the surplus passes of a build. One entry is read every two
+// cycles in slot A and flows through the prep stages to a two-cycle decision,
+// where the running capacity, record count and per-ONU flags are read and
+// updated, so each entry sees every earlier entry's grant in visit order.
+// The state is written back in slot B. Before each surplus class a serial
+// divider forms its share from the capacity left less the class's burst
+// reserve.
+module rbl_dba_pass
+  import rbl_dba_pkg::*;
+#(
+    parameter int NUM_ALLOC   = 256,
+    parameter int NUM_ONU     = 64,
+    parameter int MAP_RECORDS = 256
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_slot,
+
+    // Build sequence
+    input  logic i_build_start,
+    input  logic i_pass1_start,
+    output logic o_pass1_done,
+    input  logic i_surplus_start,
+    output logic o_surplus_done,
+
+    // Build values
+    input build_cfg_t                         i_build_cfg,
+    input logic       [$clog2(NUM_ALLOC)-1:0] i_rotation,
+    input logic       [           WORD_W-1:0] i_free_init,
+    input logic       [          COUNT_W-1:0] i_records_init,
+
+    // Config table
+    output logic                            o_cfg_rd_en,
+    output logic    [$clog2(NUM_ALLOC)-1:0] o_cfg_rd_addr,
+    input  config_t                         i_cfg_rd_data,
+
+    // State table
+    output logic                           o_state_rd_en,
+    output logic   [$clog2(NUM_ALLOC)-1:0] o_state_rd_addr,
+    input  state_t                         i_state_rd_data,
+    input  logic                           i_state_rd_new,
+    output logic                           o_state_wr_en,
+    output logic   [$clog2(NUM_ALLOC)-1:0] o_state_wr_addr,
+    output state_t                         o_state_wr_data,
+    output logic                           o_state_wr_clear_new,
+
+    // Report table
+    output logic                            o_rep_rd_en,
+    output logic    [$clog2(NUM_ALLOC)-1:0] o_rep_rd_addr,
+    input  report_t                         i_rep_rd_data,
+    output logic                            o_rep_wr_en,
+    output logic    [$clog2(NUM_ALLOC)-1:0] o_rep_wr_addr,
+    output report_t                         o_rep_wr_data,
+
+    // ONU state
+    output logic       [$clog2(NUM_ONU)-1:0] o_onu_index,
+    input  onu_state_t                       i_onu_state,
+
+    // Events
+    output logic o_shortfall,
+    output logic o_record_cut
+);
+
+  localparam int ALLOC_W = $clog2(NUM_ALLOC);
+  localparam int ONU_IDX_W = $clog2(NUM_ONU);
+  localparam int COST_W = OVERHEAD_W + 2;
+  localparam int RESERVE_W = ONU_IDX_W + COST_W;
+  localparam int FREE_W = WORD_W;
+  localparam int CLASS_W = $clog2(NUM_CLASSES);
+  localparam logic [CLASS_W-1:0] LAST_CLASS = CLASS_W'(NUM_CLASSES - 1);
+  localparam logic [ALLOC_W-1:0] LAST_ENTRY = ALLOC_W'(NUM_ALLOC - 1);
+  localparam logic [COUNT_W-1:0] RECORD_LIMIT = COUNT_W'(MAP_RECORDS);
+
+  typedef enum logic [3:0] {
+    PHASE_IDLE,
+    PHASE_PASS1,
+    PHASE_PASS1_DRAIN,
+    PHASE_SURPLUS_WAIT,
+    PHASE_CLASS,
+    PHASE_DIVIDE,
+    PHASE_SHARE,
+    PHASE_SHARE_DRAIN,
+    PHASE_FILL,
+    PHASE_FILL_DRAIN,
+    PHASE_SURPLUS_DRAIN
+  } phase_e;
+
+  phase_e                       phase_r;
+  logic           [CLASS_W-1:0] class_r;
+  surplus_class_e               class_code;
+  logic           [ALLOC_W-1:0] first_entry_r;
+  logic           [ALLOC_W-1:0] issue_count_r;
+  logic           [SHARE_W-1:0] share_r;
+  logic           [ FREE_W-1:0] free_r;
+  logic           [COUNT_W-1:0] records_r;
+  logic                         still_eligible_r;
+  logic                         pass1_done_r;
+  logic                         surplus_done_r;
+
+  assign class_code = surplus_class_e'(class_r + 3'd1);
+
+  // ------------------------------------------------------------------------
+  // Issue, one entry in every slot A of a running pass
+
+  logic               running;
+  logic               issue;
+  logic               issue_last;
+  logic [ALLOC_W-1:0] issue_entry;
+
+  assign running = phase_r == PHASE_PASS1 || phase_r == PHASE_SHARE || phase_r == PHASE_FILL;
+  assign issue = running && !i_slot;
+  assign issue_last = issue_count_r == LAST_ENTRY;
+  assign issue_entry = first_entry_r + issue_count_r;
+
+  assign o_cfg_rd_en = issue;
+  assign o_cfg_rd_addr = issue ? issue_entry : '0;
+  assign o_state_rd_en = issue;
+  assign o_state_rd_addr = issue ? issue_entry : '0;
+  assign o_rep_rd_en = issue && phase_r == PHASE_PASS1;
+  assign o_rep_rd_addr = o_rep_rd_en ? issue_entry : '0;
+
+  logic               read_valid_r;
+  logic               read_pass1_r;
+  logic               read_fill_r;
+  logic [ALLOC_W-1:0] read_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      read_pass1_r <= phase_r == PHASE_PASS1;
+      read_fill_r  <= phase_r == PHASE_FILL;
+      read_index_r <= issue_entry;
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Prep stages
+
+  logic           [ONU_IDX_W-1:0] lookup_onu;
+  logic                           prep_busy;
+  logic                           p6_valid;
+  logic                           p6_pass1;
+  logic                           p6_fill;
+  logic           [  ALLOC_W-1:0] p6_index;
+  logic           [ONU_IDX_W-1:0] p6_onu;
+  state_t                         p6_state;
+  logic           [  GRANT_W-1:0] p6_target;
+  logic           [  GRANT_W-1:0] p6_fixed_limit;
+  logic           [   COST_W-1:0] p6_cost_first;
+  logic           [   COST_W-1:0] p6_cost_next;
+  logic           [   COST_W-1:0] p6_onu_cost;
+  logic                           p6_entry_has_record;
+  logic                           p6_active;
+  logic                           p6_low_power;
+  logic                           p6_dbru_due;
+  logic                           p6_first_wants;
+  logic                           p6_eligible;
+  logic                           p6_keeps_eligible;
+  logic           [    REM_W-1:0] p6_new_rem;
+  surplus_class_e                 p6_class;
+  logic           [ WEIGHT_W-1:0] p6_weight;
+
+  rbl_dba_pass_prep #(
+      .NUM_ALLOC(NUM_ALLOC),
+      .NUM_ONU  (NUM_ONU)
+  ) u_prep (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_build_cfg       (i_build_cfg),
+      .i_class           (class_code),
+      .i_share           (share_r),
+      .i_valid           (read_valid_r),
+      .i_pass1           (read_pass1_r),
+      .i_fill            (read_fill_r),
+      .i_index           (read_index_r),
+      .i_cfg             (i_cfg_rd_data),
+      .i_state           (i_state_rd_data),
+      .i_state_new       (i_state_rd_new),
+      .i_report          (i_rep_rd_data),
+      .o_onu_index       (o_onu_index),
+      .i_onu_state       (i_onu_state),
+      .o_rep_wr_en       (o_rep_wr_en),
+      .o_rep_wr_addr     (o_rep_wr_addr),
+      .o_rep_wr_data     (o_rep_wr_data),
+      .o_lookup_onu      (lookup_onu),
+      .o_busy            (prep_busy),
+      .o_valid           (p6_valid),
+      .o_pass1           (p6_pass1),
+      .o_fill            (p6_fill),
+      .o_index           (p6_index),
+      .o_onu             (p6_onu),
+      .o_state           (p6_state),
+      .o_target          (p6_target),
+      .o_fixed_limit     (p6_fixed_limit),
+      .o_cost_first      (p6_cost_first),
+      .o_cost_next       (p6_cost_next),
+      .o_onu_cost        (p6_onu_cost),
+      .o_entry_has_record(p6_entry_has_record),
+      .o_active          (p6_active),
+      .o_low_power       (p6_low_power),
+      .o_dbru_due        (p6_dbru_due),
+      .o_first_wants     (p6_first_wants),
+      .o_eligible        (p6_eligible),
+      .o_keeps_eligible  (p6_keeps_eligible),
+      .o_new_rem         (p6_new_rem),
+      .o_class           (p6_class),
+      .o_weight          (p6_weight)
+  );
+
+  // ------------------------------------------------------------------------
+  // Per-ONU flags of this build: an active entry seen in pass 1, a record made
+
+  logic [NUM_ONU-1:0] onu_seen_r;
+  logic [NUM_ONU-1:0] onu_record_r;
+  logic               lookup_seen_r;
+  logic               lookup_record_r;
+
+  // The flags are read one cycle before the decision, when the previous
+  // entry's update has not landed yet, so that entry is forwarded below.
+  always_ff @(posedge i_clk) begin
+    lookup_seen_r   <= onu_seen_r[lookup_onu];
+    lookup_record_r <= onu_record_r[lookup_onu];
+  end
+
+  logic                 prev_valid_r;
+  logic [ONU_IDX_W-1:0] prev_onu_r;
+  logic                 prev_active_r;
+  logic                 prev_made_r;
+
+  // ------------------------------------------------------------------------
+  // Decision, cycle 1: fixed cost and capacity left after it
+
+  logic                 same_onu;
+  logic                 onu_has_record;
+  logic                 onu_seen;
+  logic [     FREE_W:0] free_after_first;
+  logic [     FREE_W:0] free_after_next;
+  logic [     FREE_W:0] free_after_cost;
+  logic                 fits;
+
+  assign same_onu = prev_valid_r && prev_onu_r == p6_onu;
+  assign onu_has_record = lookup_record_r || (same_onu && prev_made_r);
+  assign onu_seen = lookup_seen_r || (same_onu && prev_active_r);
+  assign free_after_first = (FREE_W + 1)'(free_r) - (FREE_W + 1)'(p6_cost_first);
+  assign free_after_next = (FREE_W + 1)'(free_r) - (FREE_W + 1)'(p6_cost_next);
+  assign free_after_cost = onu_has_record ? free_after_next : free_after_first;
+  assign fits = !free_after_cost[FREE_W];
+
+  logic                           d1_valid;
+  logic                           d1_pass1;
+  logic                           d1_fill;
+  logic           [  ALLOC_W-1:0] d1_index;
+  logic           [ONU_IDX_W-1:0] d1_onu;
+  state_t                         d1_state;
+  logic           [  GRANT_W-1:0] d1_target;
+  logic           [  GRANT_W-1:0] d1_fixed_limit;
+  logic           [   FREE_W-1:0] d1_avail;
+  logic                           d1_fits;
+  logic           [   COST_W-1:0] d1_fixed_cost;
+  logic           [   COST_W-1:0] d1_onu_cost;
+  logic                           d1_onu_had_record;
+  logic                           d1_wanted;
+  logic                           d1_full;
+  logic                           d1_entry_has_record;
+  logic                           d1_active;
+  logic                           d1_low_power;
+  logic                           d1_eligible;
+  logic                           d1_keeps_eligible;
+  logic           [    REM_W-1:0] d1_new_rem;
+  surplus_class_e                 d1_class;
+  logic           [ WEIGHT_W-1:0] d1_weight;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid <= 1'b0;
+    end else begin
+      d1_valid <= p6_valid;
+    end
+  end
+
+  // A record is wanted for a due DBRu, or at the ONU's first active entry
+  // for PLOAMu or FWI
+  always_ff @(posedge i_clk) begin
+    if (p6_valid) begin
+      d1_pass1 <= p6_pass1;
+      d1_fill <= p6_fill;
+      d1_index <= p6_index;
+      d1_onu <= p6_onu;
+      d1_state <= p6_state;
+      d1_target <= p6_target;
+      d1_fixed_limit <= p6_fixed_limit;
+      d1_avail <= fits ? free_after_cost[FREE_W-1:0] : '0;
+      d1_fits <= fits;
+      d1_fixed_cost <= onu_has_record ? p6_cost_next : p6_cost_first;
+      d1_onu_cost <= p6_onu_cost;
+      d1_onu_had_record <= onu_has_record;
+      d1_wanted <= p6_pass1 && p6_active && (p6_dbru_due || (!onu_seen && p6_first_wants));
+      d1_full <= records_r >= RECORD_LIMIT;
+      d1_entry_has_record <= p6_entry_has_record;
+      d1_active <= p6_active;
+      d1_low_power <= p6_low_power;
+      d1_eligible <= p6_eligible;
+      d1_keeps_eligible <= p6_keeps_eligible;
+      d1_new_rem <= p6_new_rem;
+      d1_class <= p6_class;
+      d1_weight <= p6_weight;
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Decision, cycle 2: grant = min(target, avail), record, running values
+
+  logic [   FREE_W:0] spare;
+  logic               short;
+  logic [GRANT_W-1:0] grant;
+  logic [ FREE_W-1:0] free_left;
+  logic               needs_record;
+  logic               new_record;
+  logic               cut;
+  logic               made;
+  logic [GRANT_W-1:0] fixed_grant;
+
+  assign spare = (FREE_W + 1)'(d1_avail) - (FREE_W + 1)'(d1_target);
+  assign short = spare[FREE_W];
+  assign grant = short ? d1_avail[GRANT_W-1:0] : d1_target;
+  assign free_left = short ? '0 : spare[FREE_W-1:0];
+  assign needs_record = d1_wanted || (d1_target != '0 && d1_avail != '0);
+  assign new_record = !d1_entry_has_record;
+  assign cut = needs_record && new_record && d1_full;
+  assign made = needs_record && d1_fits && !(new_record && d1_full);
+  assign fixed_grant = (FREE_W'(d1_fixed_limit) < d1_avail) ? d1_fixed_limit :
+      d1_avail[GRANT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_shortfall  <= 1'b0;
+      o_record_cut <= 1'b0;
+    end else begin
+      o_shortfall  <= d1_valid && d1_pass1 && d1_active && !d1_low_power && short;
+      o_record_cut <= d1_valid && cut;
+    end
+  end
+
+  // Running values; free and the record count load at pass 1 start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r           <= '0;
+      records_r        <= '0;
+      onu_seen_r       <= '0;
+      onu_record_r     <= '0;
+      prev_valid_r     <= 1'b0;
+      prev_onu_r       <= '0;
+      prev_active_r    <= 1'b0;
+      prev_made_r      <= 1'b0;
+      still_eligible_r <= 1'b0;
+    end else if (i_build_start) begin
+      onu_seen_r   <= '0;
+      onu_record_r <= '0;
+      prev_valid_r <= 1'b0;
+    end else begin
+      if (phase_r == PHASE_IDLE && i_pass1_start) begin
+        free_r    <= i_free_init;
+        records_r <= i_records_init;
+      end
+      if (phase_r == PHASE_DIVIDE) begin
+        still_eligible_r <= 1'b0;
+      end
+      if (d1_valid) begin
+        if (made) begin
+          free_r               <= free_left;
+          onu_record_r[d1_onu] <= 1'b1;
+        end
+        if (made && new_record) begin
+          records_r <= records_r + 1'b1;
+        end
+        if (d1_pass1 && d1_active) begin
+          onu_seen_r[d1_onu] <= 1'b1;
+        end
+        if (!d1_pass1 && !d1_fill && d1_eligible && (!made || short || d1_keeps_eligible)) begin
+          still_eligible_r <= 1'b1;
+        end
+        prev_valid_r  <= 1'b1;
+        prev_onu_r    <= d1_onu;
+        prev_active_r <= d1_pass1 && d1_active;
+        prev_made_r   <= made;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Write-back stages
+
+  logic                           d2_valid;
+  logic                           d2_pass1;
+  logic                           d2_fill;
+  logic           [  ALLOC_W-1:0] d2_index;
+  state_t                         d2_state;
+  logic           [  GRANT_W-1:0] d2_grant;
+  logic           [  GRANT_W-1:0] d2_fixed_grant;
+  logic                           d2_made;
+  logic                           d2_active;
+  logic                           d2_low_power;
+  logic                           d2_eligible;
+  logic           [    REM_W-1:0] d2_new_rem;
+  surplus_class_e                 d2_class;
+  logic           [ WEIGHT_W-1:0] d2_weight;
+  logic           [ONU_IDX_W-1:0] d2_onu;
+  logic           [   COST_W-1:0] d2_onu_cost;
+  logic                           d2_onu_had_record;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d2_valid <= 1'b0;
+    end else begin
+      d2_valid <= d1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d1_valid) begin
+      d2_pass1          <= d1_pass1;
+      d2_fill           <= d1_fill;
+      d2_index          <= d1_index;
+      d2_state          <= d1_state;
+      d2_grant          <= made ? grant : '0;
+      d2_fixed_grant    <= made ? fixed_grant : '0;
+      d2_made           <= made;
+      d2_active         <= d1_active;
+      d2_low_power      <= d1_low_power;
+      d2_eligible       <= d1_eligible;
+      d2_new_rem        <= d1_new_rem;
+      d2_class          <= d1_class;
+      d2_weight         <= d1_weight;
+      d2_onu            <= d1_onu;
+      d2_onu_cost       <= d1_onu_cost;
+      d2_onu_had_record <= d1_onu_had_record;
+    end
+  end
+
+  logic                                            update_busy;
+  logic           [  ONU_IDX_W-1:0]                tally_lookup_onu;
+  logic                                            tally_valid;
+  logic                                            tally_eligible;
+  surplus_class_e                                  tally_class;
+  logic           [   WEIGHT_W-1:0]                tally_weight;
+  logic           [  ONU_IDX_W-1:0]                tally_onu;
+  logic           [     COST_W-1:0]                tally_onu_cost;
+  logic                                            tally_first_record;
+  logic                                            tally_onu_record;
+  logic           [NUM_CLASSES-1:0][   WSUM_W-1:0] weight_sum;
+  logic           [NUM_CLASSES-1:0][RESERVE_W-1:0] reserve;
+
+  rbl_dba_pass_update #(
+      .NUM_ALLOC(NUM_ALLOC),
+      .NUM_ONU  (NUM_ONU)
+  ) u_update (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_dbru_words        (i_build_cfg.dbru_words),
+      .i_valid             (d2_valid),
+      .i_pass1             (d2_pass1),
+      .i_fill              (d2_fill),
+      .i_index             (d2_index),
+      .i_state             (d2_state),
+      .i_grant             (d2_grant),
+      .i_fixed_grant       (d2_fixed_grant),
+      .i_made              (d2_made),
+      .i_active            (d2_active),
+      .i_low_power         (d2_low_power),
+      .i_eligible          (d2_eligible),
+      .i_new_rem           (d2_new_rem),
+      .i_class             (d2_class),
+      .i_weight            (d2_weight),
+      .i_onu               (d2_onu),
+      .i_onu_cost          (d2_onu_cost),
+      .i_onu_had_record    (d2_onu_had_record),
+      .o_state_wr_en       (o_state_wr_en),
+      .o_state_wr_addr     (o_state_wr_addr),
+      .o_state_wr_data     (o_state_wr_data),
+      .o_state_wr_clear_new(o_state_wr_clear_new),
+      .o_tally_lookup_onu  (tally_lookup_onu),
+      .o_tally_valid       (tally_valid),
+      .o_tally_eligible    (tally_eligible),
+      .o_tally_class       (tally_class),
+      .o_tally_weight      (tally_weight),
+      .o_tally_onu         (tally_onu),
+      .o_tally_onu_cost    (tally_onu_cost),
+      .o_tally_first_record(tally_first_record),
+      .o_tally_onu_record  (tally_onu_record),
+      .o_busy              (update_busy)
+  );
+
+  // Class weight sums and burst reserves, cleared at build start
+  rbl_dba_pass_sums #(
+      .NUM_ONU(NUM_ONU)
+  ) u_sums (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_build_start),
+      .i_lookup_onu  (tally_lookup_onu),
+      .i_valid       (tally_valid),
+      .i_eligible    (tally_eligible),
+      .i_class       (tally_class),
+      .i_weight      (tally_weight),
+      .i_onu         (tally_onu),
+      .i_onu_cost    (tally_onu_cost),
+      .i_first_record(tally_first_record),
+      .i_onu_record  (tally_onu_record),
+      .o_weight_sum  (weight_sum),
+      .o_reserve     (reserve)
+  );
+
+  // ------------------------------------------------------------------------
+  // Pass sequence
+
+  logic front_busy;
+  logic pipe_busy;
+  logic divide_start;
+  logic divide_busy;
+  logic divide_done;
+  logic [SHARE_W-1:0] quotient;
+  logic class_taken;
+  logic [RESERVE_W:0] spare_words;
+  logic [FREE_W-1:0] share_words;
+
+  // The running values are final once no entry is left before the write-back
+  assign front_busy = read_valid_r || prep_busy || d1_valid;
+  assign pipe_busy  = front_busy || d2_valid || update_busy;
+  // Class select kept inside the five classes
+  logic [   WSUM_W-1:0] class_weight;
+  logic [RESERVE_W-1:0] class_reserve;
+
+  always_comb begin
+    class_weight  = '0;
+    class_reserve = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_r == CLASS_W'(c)) begin
+        class_weight  = weight_sum[c];
+        class_reserve = reserve[c];
+      end
+    end
+  end
+
+  assign class_taken  = class_weight != '0;
+
+  // Capacity shared by the class: free less its reserve, at least 0
+  assign spare_words  = (RESERVE_W + 1)'(free_r) - (RESERVE_W + 1)'(class_reserve);
+  assign share_words  = spare_words[RESERVE_W] ? '0 : spare_words[FREE_W-1:0];
+  assign divide_start = phase_r == PHASE_CLASS && class_taken;
+
+  rbl_dba_divider #(
+      .DIVIDEND_W(SHARE_W),
+      .DIVISOR_W (WSUM_W)
+  ) u_divider (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (divide_start),
+      .i_dividend({share_words, REM_W'(0)}),
+      .i_divisor (class_weight),
+      .o_busy    (divide_busy),
+      .o_done    (divide_done),
+      .o_quotient(quotient)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (divide_done) begin
+      share_r <= quotient;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r        <= PHASE_IDLE;
+      class_r        <= '0;
+      first_entry_r  <= '0;
+      issue_count_r  <= '0;
+      pass1_done_r   <= 1'b0;
+      surplus_done_r <= 1'b0;
+    end else begin
+      pass1_done_r   <= 1'b0;
+      surplus_done_r <= 1'b0;
+      if (issue) begin
+        issue_count_r <= issue_count_r + 1'b1;
+      end
+      case (phase_r)
+        PHASE_IDLE: begin
+          if (i_pass1_start) begin
+            phase_r       <= PHASE_PASS1;
+            first_entry_r <= '0;
+            issue_count_r <= '0;
+          end
+        end
+        PHASE_PASS1: begin
+          if (issue && issue_last) begin
+            phase_r <= PHASE_PASS1_DRAIN;
+          end
+        end
+        PHASE_PASS1_DRAIN: begin
+          if (!pipe_busy) begin
+            phase_r      <= PHASE_SURPLUS_WAIT;
+            pass1_done_r <= 1'b1;
+          end
+        end
+        PHASE_SURPLUS_WAIT: begin
+          if (i_surplus_start) begin
+            phase_r <= PHASE_CLASS;
+            class_r <= '0;
+          end
+        end
+        PHASE_CLASS: begin
+          if (class_taken) begin
+            phase_r <= PHASE_DIVIDE;
+          end else if (class_r == LAST_CLASS) begin
+            phase_r <= PHASE_SURPLUS_DRAIN;
+          end else begin
+            class_r <= class_r + 1'b1;
+          end
+        end
+        PHASE_DIVIDE: begin
+          if (divide_done) begin
+            phase_r       <= PHASE_SHARE;
+            first_entry_r <= i_rotation;
+            issue_count_r <= '0;
+          end
+        end
+        PHASE_SHARE: begin
+          if (issue && issue_last) begin
+            phase_r <= PHASE_SHARE_DRAIN;
+          end
+        end
+        PHASE_SHARE_DRAIN: begin
+          if (!front_busy) begin
+            if (free_r != '0 && still_eligible_r) begin
+              phase_r <= PHASE_FILL;
+            end else if (class_r == LAST_CLASS) begin
+              phase_r <= PHASE_SURPLUS_DRAIN;
+            end else begin
+              phase_r <= PHASE_CLASS;
+              class_r <= class_r + 1'b1;
+            end
+          end
+        end
+        PHASE_FILL: begin
+          if (issue && issue_last) begin
+            phase_r <= PHASE_FILL_DRAIN;
+          end
+        end
+        PHASE_FILL_DRAIN: begin
+          if (!front_busy) begin
+            if (class_r == LAST_CLASS) begin
+              phase_r <= PHASE_SURPLUS_DRAIN;
+            end else begin
+              phase_r <= PHASE_CLASS;
+              class_r <= class_r + 1'b1;
+            end
+          end
+        end
+        PHASE_SURPLUS_DRAIN: begin
+          if (!pipe_busy) begin
+            phase_r        <= PHASE_IDLE;
+            surplus_done_r <= 1'b1;
+          end
+        end
+        default: phase_r <= PHASE_IDLE;
+      endcase
+    end
+  end
+
+  assign o_pass1_done   = pass1_done_r;
+  assign o_surplus_done = surplus_done_r;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Starts come only when the sequence expects them
+  a_build_start_idle :
+  assert property (i_build_start |-> phase_r == PHASE_IDLE);
+
+  a_pass1_start_idle :
+  assert property (i_pass1_start |-> phase_r == PHASE_IDLE);
+
+  a_surplus_after_pass1 :
+  assert property (i_surplus_start |-> phase_r == PHASE_SURPLUS_WAIT);
+
+  // Done pulses last one cycle and come with nothing left in flight
+  a_pass1_done_pulse :
+  assert property (o_pass1_done |=> !o_pass1_done);
+
+  a_surplus_done_pulse :
+  assert property (o_surplus_done |=> !o_surplus_done);
+
+  a_done_drained :
+  assert property (o_pass1_done || o_surplus_done |-> !pipe_busy);
+
+  a_pass1_done_then_surplus :
+  assert property (o_pass1_done |-> phase_r == PHASE_SURPLUS_WAIT);
+
+  // Passes in order: pass 1 only before the surplus classes, classes rising
+  a_pass_order :
+  assert property (d1_valid && !d1_pass1 |-> phase_r != PHASE_PASS1
+      && phase_r != PHASE_PASS1_DRAIN);
+
+  a_class_order :
+  assert property (phase_r == PHASE_CLASS && $past(
+      phase_r
+  ) != PHASE_SURPLUS_WAIT |-> class_r == $past(
+      class_r
+  ) || class_r == $past(
+      class_r
+  ) + 1'b1);
+
+  // Reads in slot A, writes in slot B
+  a_read_slot :
+  assert property (o_cfg_rd_en || o_state_rd_en || o_rep_rd_en |-> !i_slot);
+
+  a_write_slot :
+  assert property (o_state_wr_en || o_rep_wr_en |-> i_slot);
+
+  // Idle request outputs are zero, since the top merges them by OR
+  a_requests_zero :
+  assert property (!o_cfg_rd_en && !o_state_rd_en |-> o_cfg_rd_addr == '0 && o_state_rd_addr == '0);
+
+  a_writes_zero :
+  assert property (!o_state_wr_en |-> o_state_wr_addr == '0 && o_state_wr_data == '0
+      && !o_state_wr_clear_new);
+
+  // Free never underflows
+  a_free_no_underflow :
+  assert property (d1_valid && made |-> (FREE_W + 2)'(d1_fixed_cost) + (FREE_W + 2)'(grant)
+      <= (FREE_W + 2)'(free_r) && free_left == free_r - FREE_W'(d1_fixed_cost) - FREE_W'(grant));
+
+  a_free_falls :
+  assert property (running || front_busy |=> free_r <= $past(free_r));
+
+  // A record is counted only below the limit
+  a_record_limit :
+  assert property (d1_valid && made && new_record |-> records_r < RECORD_LIMIT);
+
+  // Pass 1 visits the table in order, every pass one entry per two cycles
+  a_table_order :
+  assert property (d1_valid && d1_pass1 && $past(
+      d1_valid, 2
+  ) && $past(
+      d1_pass1, 2
+  ) |-> d1_index == $past(
+      d1_index, 2
+  ) + 1'b1);
+
+  a_two_cycles :
+  assert property (d1_valid |=> !d1_valid);
+
+  // A grant never passes its target, the capacity or the record size
+  a_grant_bounds :
+  assert property (d1_valid && made |-> grant <= d1_target && FREE_W'(grant) <= d1_avail);
+
+  // The divider starts only when the capacity is final
+  a_divide_alone :
+  assert property (divide_start |-> !front_busy && !divide_busy);
+`endif
+
+endmodule
