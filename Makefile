@@ -10,6 +10,7 @@ include dv/mutants/mutants.mk
 
 TB_C_SOURCES = $(wildcard dv/model/*.c)
 LINT_WAIVERS = rtl/lint/waivers.vlt
+DBA_LINT_WAIVERS = rtl/lint/waivers_dba.vlt
 
 # Open simulator for coverage and as the second simulator. Its gate
 # optimization took over seven minutes on the top-level testbench, whose tests
@@ -37,10 +38,16 @@ lint:
 	  echo "lint $$build"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -F rtl/rbl_psm_$$build.f --top-module rbl_psm; \
 	  slang -q -Wextra -Werror -F rtl/rbl_psm_$$build.f --top rbl_psm; \
+	done; \
+	for build in $(BUILDS); do \
+	  echo "lint dba $$build"; \
+	  verilator --lint-only -Wall $(DBA_LINT_WAIVERS) -F rtl/rbl_dba_$$build.f --top-module rbl_dba; \
+	  slang -q -Wextra -Werror -F rtl/rbl_dba_$$build.f --top rbl_dba; \
 	done
 
 elab:
-	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));)
+	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));) \
+	  $(foreach build,$(BUILDS),echo "elab dba $(build)"; $(call ELAB_DBA_BUILD,$(build));)
 
 # The second list runs in the open simulator from random register values, on
 # the seed of each line, whatever SIM selects. It uses the coverage builds, so
