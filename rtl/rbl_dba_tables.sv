@@ -120,7 +120,7 @@ module rbl_dba_tables
 
   assign sw_take = i_sw_valid && !sw_active_r && init_done_r && !(i_build_busy && busy_prev_r);
   assign sw_access = sw_active_r && !sw_done_r && sw_step_r == SW_ACCESS && i_slot == SLOT_A;
-  assign sw_write = sw_active_r && sw_step_r == SW_COMPARE;
+  assign sw_write = sw_active_r && !sw_done_r && sw_step_r == SW_COMPARE;
   assign sw_clear = sw_active_r && !sw_done_r && sw_step_r == SW_CLEAR && i_slot == SLOT_A;
   assign sw_snap_clear = sw_clear && !clear_count_r[SNAP_SLOT_W];
   assign sw_rep_clear = sw_clear && clear_count_r[SNAP_SLOT_W];
@@ -407,6 +407,10 @@ module rbl_dba_tables
 
   assert property (sw_active_r && i_sw_table != TABLE_SNAPSHOT |-> 32'(i_sw_index) < NUM_ALLOC)
   else $error("software index out of range");
+
+  // One done pulse for each command taken
+  assert property (o_sw_done |-> sw_active_r)
+  else $error("table command done while none is in flight");
 
   // The command fields hold while the command is in flight
   assert property (sw_active_r |-> i_sw_valid && $stable(

@@ -102,6 +102,11 @@ module rbl_dba_tables_tb
     $display("ERROR cycle %0d: %s", cycle, what);
   endfunction
 
+  // A done pulse comes only while a command is raised
+  always @(posedge clk) begin
+    if (rst_n && sw_done && !sw_valid) fail("done pulse without a command");
+  end
+
   always @(posedge clk) begin
     cycle++;
     slot <= rst_n ? !slot : 1'b0;
