@@ -1,9 +1,9 @@
 // Directed-request queue and the directed step of a build. Requests wait in an
 // 8-entry queue of flops. At build start we go through the requests that were
-// queued by the frame start, in order, each in two cycles (cost, then fit and
-// take), until one does not fit or none is left. A request that would not fit
-// even an empty frame is dropped on the way. Every allocation taken is written
-// into the build's map buffer at the next record address.
+// queued by the frame start, in order, each in four cycles (head, cost, fit
+// check, take), until one does not fit or none is left. A request that would
+// not fit even an empty frame is dropped on the way. Every allocation taken
+// is written into the build's map buffer at the next record address.
 module rbl_dba_directed
   import rbl_dba_pkg::*;
 #(
@@ -53,17 +53,21 @@ module rbl_dba_directed
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] tail_r;
   logic [QCOUNT_W-1:0] count_r;
+  logic [QCOUNT_W-1:0] count_next;
+  logic full_r;
   logic push;
   logic pop;
 
-  assign o_directed_ready = i_rst_n && i_init_done && count_r != QUEUE_FULL;
+  assign o_directed_ready = i_rst_n && i_init_done && !full_r;
   assign push = i_directed_valid && o_directed_ready;
+  assign count_next = count_r + QCOUNT_W'(push) - QCOUNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r  <= '0;
       tail_r  <= '0;
       count_r <= '0;
+      full_r  <= 1'b0;
     end else begin
       if (push) begin
         tail_r <= tail_r + 1'b1;
@@ -71,12 +75,16 @@ module rbl_dba_directed
       if (pop) begin
         head_r <= head_r + 1'b1;
       end
-      count_r <= count_r + QCOUNT_W'(push) - QCOUNT_W'(pop);
+      count_r <= count_next;
+      full_r  <= count_next == QUEUE_FULL;
     end
   end
 
+  // The tail slot is free whenever the queue is not full, so it takes the
+  // port's data in every such cycle and only a transfer moves the tail. That
+  // keeps the valid input off the enables of the queue flops.
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (!full_r) begin
       queue_r[tail_r] <= i_directed;
     end
   end
@@ -84,42 +92,33 @@ module rbl_dba_directed
   // ------------------------------------------------------------------------
   // Directed step
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STEP_IDLE,
+    STEP_HEAD,
     STEP_COST,
+    STEP_CHECK,
     STEP_FIT,
     STEP_DONE
   } step_e;
 
   step_e step_r;
-  directed_t head;
   logic [QCOUNT_W-1:0] take_left_r;
   logic [WORD_W-1:0] cursor_r;
   logic [WORD_W-1:0] free_r;
   logic [COUNT_W-1:0] records_r;
 
-  // Cost of the head request, formed in STEP_COST
-  logic [COST_W-1:0] cost_r;
+  // Head request with its record size and lead, then its cost
+  directed_t head_req_r;
   logic [GRANT_W-1:0] size_r;
+  logic [OVERHEAD_W-1:0] overhead_r;
   logic [LEAD_W-1:0] lead_r;
-  logic quiet_r;
-  logic [GRANT_W-1:0] head_size;
-  logic [LEAD_W-1:0] head_lead;
-  logic never_fits;
-  logic fits;
+  logic [COST_W-1:0] cost_r;
+  logic never_fits_r;
+  logic fits_r;
+  logic quiet;
 
-  assign head = queue_r[head_r];
-
-  // An allocation's record follows the burst overhead and, with its PLOAMu
-  // flag, the PLOAMu words
-  assign head_size = head.words > SIZE_MAX ? GRANT_W'(GRANT_MAX) : head.words[GRANT_W-1:0];
-  assign head_lead = LEAD_W'(i_build_cfg.overhead[head.profile])
-      + (head.ploamu ? LEAD_W'(i_build_cfg.ploamu_words) : '0);
-
-  // An allocation needs a record as well as room
-  assign never_fits = cost_r > COST_W'(i_build_cfg.frame_words);
-  assign fits = COST_W'(free_r) >= cost_r && (quiet_r || records_r < RECORDS_MAX);
-  assign pop = step_r == STEP_FIT && (never_fits || fits);
+  assign quiet = head_req_r.kind == DIRECTED_QUIET;
+  assign pop   = step_r == STEP_FIT && (never_fits_r || fits_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,26 +131,32 @@ module rbl_dba_directed
       unique case (step_r)
         STEP_IDLE: begin
           if (i_build_start) begin
-            step_r <= STEP_COST;
+            step_r <= STEP_HEAD;
             take_left_r <= count_r;
             cursor_r <= '0;
             free_r <= i_build_cfg.frame_words;
             records_r <= '0;
           end
         end
+        STEP_HEAD: begin
+          step_r <= take_left_r == '0 ? STEP_DONE : STEP_COST;
+        end
         STEP_COST: begin
-          step_r <= take_left_r == '0 ? STEP_DONE : STEP_FIT;
+          step_r <= STEP_CHECK;
+        end
+        STEP_CHECK: begin
+          step_r <= STEP_FIT;
         end
         STEP_FIT: begin
-          if (never_fits) begin
-            step_r <= STEP_COST;
+          if (never_fits_r) begin
+            step_r <= STEP_HEAD;
             take_left_r <= take_left_r - 1'b1;
-          end else if (fits) begin
-            step_r <= STEP_COST;
+          end else if (fits_r) begin
+            step_r <= STEP_HEAD;
             take_left_r <= take_left_r - 1'b1;
             cursor_r <= cursor_r + WORD_W'(cost_r);
             free_r <= free_r - WORD_W'(cost_r);
-            records_r <= records_r + COUNT_W'(!quiet_r);
+            records_r <= records_r + COUNT_W'(!quiet);
           end else begin
             step_r <= STEP_DONE;
           end
@@ -163,17 +168,29 @@ module rbl_dba_directed
     end
   end
 
+  // An allocation's record follows the burst overhead and, with its PLOAMu
+  // flag, the PLOAMu words. It needs a record as well as room.
   always_ff @(posedge i_clk) begin
+    if (step_r == STEP_HEAD) begin
+      head_req_r <= queue_r[head_r];
+      size_r <= queue_r[head_r].words > SIZE_MAX ? GRANT_W'(GRANT_MAX)
+          : queue_r[head_r].words[GRANT_W-1:0];
+      overhead_r <= i_build_cfg.overhead[queue_r[head_r].profile];
+    end
     if (step_r == STEP_COST) begin
-      quiet_r <= head.kind == DIRECTED_QUIET;
-      size_r <= head_size;
-      lead_r <= head_lead;
-      cost_r <= head.kind == DIRECTED_QUIET ? COST_W'(head.words)
-          : COST_W'(head_lead) + COST_W'(head_size);
+      lead_r <= LEAD_W'(overhead_r) + (head_req_r.ploamu ? LEAD_W'(i_build_cfg.ploamu_words) : '0);
+      cost_r <= quiet ? COST_W'(head_req_r.words)
+          : COST_W'(overhead_r) + COST_W'(size_r)
+          + (head_req_r.ploamu ? COST_W'(i_build_cfg.ploamu_words) : '0);
+    end
+    if (step_r == STEP_CHECK) begin
+      never_fits_r <= cost_r > COST_W'(i_build_cfg.frame_words);
+      fits_r <= COST_W'(free_r) >= cost_r && (quiet || records_r < RECORDS_MAX);
     end
   end
 
-  // Record write, registered one cycle after the take
+  // Record write, registered one cycle after the take. The record is formed
+  // in every fit cycle, so the fit decision only drives the enable.
   logic take;
   logic rec_wr_en_r;
   logic [REC_ADDR_W-1:0] rec_wr_addr_r;
@@ -181,7 +198,7 @@ module rbl_dba_directed
   logic placed_r;
   logic dropped_r;
 
-  assign take = pop && !never_fits;
+  assign take = pop && !never_fits_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,23 +206,23 @@ module rbl_dba_directed
       placed_r <= 1'b0;
       dropped_r <= 1'b0;
     end else begin
-      rec_wr_en_r <= take && !quiet_r;
+      rec_wr_en_r <= take && !quiet;
       placed_r <= take;
-      dropped_r <= pop && never_fits;
+      dropped_r <= pop && never_fits_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take && !quiet_r) begin
+    if (step_r == STEP_FIT) begin
       rec_wr_addr_r <= REC_ADDR_W'(records_r);
       rec_wr_data_r <= '{
-          alloc_id: head.alloc_id,
+          alloc_id: head_req_r.alloc_id,
           start: cursor_r + WORD_W'(lead_r),
           size: size_r,
-          dbru: head.dbru,
-          ploamu: head.ploamu,
-          fwi: head.fwi,
-          profile: head.profile
+          dbru: head_req_r.dbru,
+          ploamu: head_req_r.ploamu,
+          fwi: head_req_r.fwi,
+          profile: head_req_r.profile
       };
     end
   end

@@ -252,19 +252,29 @@ module rbl_dba_layout
   assign extra = EXTRA_W'(i_build_cfg.overhead[onu_state3_r.profile])
       + (onu_state3_r.ploamu ? EXTRA_W'(i_build_cfg.ploamu_words) : '0);
 
+  // A dropped record only comes with the ONU's flag already set, so the flag
+  // is set for any record. That keeps the 256:1 flag select out of the flag
+  // update.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       onu_placed_r <= '0;
+    end else if (i_layout_start) begin
+      onu_placed_r <= '0;
+    end else if (valid3_r && record3_r) begin
+      onu_placed_r[onu3_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       prev_valid_r <= 1'b0;
       prev_onu_r   <= '0;
     end else if (i_layout_start) begin
-      onu_placed_r <= '0;
       prev_valid_r <= 1'b0;
       prev_onu_r   <= '0;
     end else if (place) begin
-      onu_placed_r[onu3_r] <= 1'b1;
       prev_valid_r <= 1'b1;
-      prev_onu_r <= onu3_r;
+      prev_onu_r   <= onu3_r;
     end
   end
 
