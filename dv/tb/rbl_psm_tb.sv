@@ -853,6 +853,7 @@ module rbl_psm_tb
     `include "rbl_psm_tests_sleep.svh"
     `include "rbl_psm_tests_grant.svh"
     `include "rbl_psm_tests_pairs.svh"
+    `include "rbl_psm_tests_wander.svh"
   endclass
 
   rbl_psm_tests tests;
@@ -880,6 +881,7 @@ module rbl_psm_tb
     if (!known) tests.run_sleep_test(test_name, known);
     if (!known) tests.run_grant_test(test_name, known);
     if (!known) tests.run_pairs_test(test_name, known);
+    if (!known) tests.run_wander_test(test_name, known);
     if (!known) tb_fail("unknown test");
     tb_pass();
   end
