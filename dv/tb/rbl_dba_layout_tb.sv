@@ -63,7 +63,8 @@ module rbl_dba_layout_tb
   logic directed_placed;
   logic directed_dropped;
 
-  string test_name = "dba_layout_unit";
+  string test_name;
+  int seed;
   bit result_done = 1'b0;
 
   always #804 clk = ~clk;
@@ -447,6 +448,9 @@ module rbl_dba_layout_tb
     total_dropped = 0;
     total_ploamu = 0;
     full_records = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_layout_random";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+
     rst_n = 1'b0;
     init_done = 1'b0;
     build_start = 1'b0;

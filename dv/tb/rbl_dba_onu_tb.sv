@@ -5,7 +5,10 @@
 module rbl_dba_onu_tb
   import rbl_dba_pkg::*;
 #(
-    parameter int NUM_ONU = 16
+    // Every build sets all three; this bench uses NUM_ONU only
+    parameter int NUM_ALLOC   = 64,
+    parameter int NUM_ONU     = 16,
+    parameter int MAP_RECORDS = 64
 );
 
   localparam int ONU_IDX_W = $clog2(NUM_ONU);
@@ -27,7 +30,8 @@ module rbl_dba_onu_tb
   logic ploamu_clear;
   logic [ONU_IDX_W-1:0] ploamu_clear_index;
 
-  string test_name = "dba_onu_unit";
+  string test_name;
+  int seed;
   bit result_done = 1'b0;
 
   always #804 clk = ~clk;
@@ -95,6 +99,9 @@ module rbl_dba_onu_tb
     int build_left;
     int init_left;
     bit event_taken;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_onu_random";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
 
     rst_n = 1'b0;
     init_done = 1'b0;

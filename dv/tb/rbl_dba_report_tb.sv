@@ -8,7 +8,9 @@
 module rbl_dba_report_tb
   import rbl_dba_pkg::*;
 #(
+    // Every build sets all three; this bench does not use NUM_ONU
     parameter int NUM_ALLOC   = 64,
+    parameter int NUM_ONU     = 16,
     parameter int MAP_RECORDS = 64,
     parameter int CYCLES      = 200_000
 );
@@ -40,7 +42,8 @@ module rbl_dba_report_tb
   logic applied;
   logic stale;
 
-  string test_name = "dba_report_unit";
+  string test_name;
+  int seed;
   bit result_done = 1'b0;
 
   always #804 clk = ~clk;
@@ -175,6 +178,9 @@ module rbl_dba_report_tb
     logic [SNAP_ADDR_W-1:0] snap_pending_addr;
     bit reset_done_once;
     bit report_taken;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_report_random";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
 
     rst_n = 1'b0;
     slot = 1'b0;
