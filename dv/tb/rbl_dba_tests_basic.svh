@@ -288,14 +288,15 @@ task automatic test_empty_maps();
   end
 
   // A window longer than the frame can never fit and leaves the queue
-  // unplaced, ahead of a window that fits
+  // unplaced, ahead of a window that fits. The windows left over from the
+  // pairs go first.
+  for (int map = 0; map < DIRECTED_DEPTH && rbl_dba_model_stat(model, STAT_DIRECTED_QUEUED, 0) != 0; map++)
+    env.run_frame(outcome);
   env.directed(DIRECTED_QUIET, 0, int'(RESET_FRAME_WORDS) + 1);
   env.directed(DIRECTED_QUIET, 0, 1000);
-  for (int map = 0; map < 2; map++) begin
-    maps_before = maps_checked;
-    env.run_frame(outcome);
-    expect_map_read(maps_before);
-  end
+  maps_before = maps_checked;
+  env.run_frame(outcome);
+  expect_map_read(maps_before);
   env.settle();
   env.reg_check(ADDR_COUNTER0 + ADDR_W'(4 * CNT_DIRECTED));
   begin

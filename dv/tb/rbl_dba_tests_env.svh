@@ -273,8 +273,12 @@ class rbl_dba_env;
       running = build_in_flight && now - built_cycle <= build_allowed;
       last_outcome = rbl_dba_model_frame_start(model, int'(running));
       outcome_count[last_outcome]++;
-      note_cover($sformatf("frame_start_%s", last_outcome == FS_BUILT ? "built" : last_outcome == FS_OVERRUN ?
-                      "overrun" : last_outcome == FS_SKIPPED ? "skipped" : "ignored"));
+      case (last_outcome)
+        FS_BUILT: note_cover("frame_start_built");
+        FS_OVERRUN: note_cover("frame_start_overrun");
+        FS_SKIPPED: note_cover("frame_start_skipped");
+        default: note_cover("frame_start_ignored");
+      endcase
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)
         note_cover("frame_start_with_apb_write");
       if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1) note_cover("frame_start_with_report");

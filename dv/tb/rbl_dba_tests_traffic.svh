@@ -184,18 +184,22 @@ endtask
 // A random contract; about one in forty breaks a rule of the config write
 function automatic contract_t random_contract(input int alloc_id, input int onu);
   contract_t contract;
+  int scale;
+  // contracts grow in the smaller builds, so every build comes near the frame
+  scale = env.num_alloc < 256 ? 256 / env.num_alloc : 1;
   contract = plain_contract(alloc_id, onu);
   contract.enable = $urandom % 16 != 0;
   contract.reporting = $urandom % 8 != 0;
   contract.surplus_class = int'($urandom % 6);
   contract.weight = $urandom % 8 == 0 ? 0 : 1 + int'($urandom % 255);
-  contract.fixed_words = $urandom % 3 == 0 ? int'($urandom % 400) : 0;
+  contract.fixed_words = $urandom % 3 == 0 ? int'($urandom % (400 * scale)) : 0;
   contract.service_interval = 1 + int'($urandom % 16);
   contract.dbru_period = $urandom % 4 == 0 ? 0 : 1 + int'($urandom % 6);
-  contract.assured_rate = $urandom % 2 == 0 ? int'($urandom % 300) : 0;
+  contract.assured_rate = $urandom % 2 == 0 ? int'($urandom % (300 * scale)) : 0;
   contract.assured_bucket = contract.assured_rate * (1 + int'($urandom % 4));
   contract.max_rate = contract.assured_rate + int'($urandom % 3000);
   contract.max_bucket = contract.max_rate * (1 + int'($urandom % 4));
+  if (contract.assured_bucket > 65535) contract.assured_bucket = 65535;
   if (contract.max_bucket > 65535) contract.max_bucket = 65535;
   case ($urandom % 120)
     0: contract.fixed_words = int'(GRANT_MAX) - int'($urandom % 4);
@@ -223,7 +227,8 @@ task automatic soak_onu_event();
 endtask
 
 task automatic soak_directed();
-  if ($urandom % 3 == 0) env.directed(DIRECTED_QUIET, 0, 1 + int'($urandom % 3000));
+  if ($urandom % 24 == 0) env.directed(DIRECTED_QUIET, 0, 65_535 - int'($urandom % 100));
+  else if ($urandom % 3 == 0) env.directed(DIRECTED_QUIET, 0, 1 + int'($urandom % 3000));
   else
     env.directed(DIRECTED_ALLOC, DIRECTED_ALLOC_ID + int'($urandom % 64), 1 + int'($urandom % 3000),
                  1'($urandom), 1'($urandom), 1'($urandom), int'($urandom % NUM_PROFILES));
@@ -306,25 +311,31 @@ endfunction
 task automatic test_soak();
   int maps;
   int entries_per_onu;
+  int load;
   bit done;
   contract_t contract;
 
   env.start(800_000);
-  maps = map_count(120, 60, 20);
+  maps = map_count(240, 120, 40);
   for (int u = 0; u < env.num_onu; u++) begin
     env.onu_event(u, ONU_ENABLE);
     env.onu_event(u, ONU_SET_PROFILE, int'($urandom % NUM_PROFILES));
   end
   for (int p = 0; p < NUM_PROFILES; p++) env.reg_write(ADDR_OVERHEAD0 + ADDR_W'(4 * p), 32'(16 + $urandom % 100));
 
-  // Entries of one ONU sit together, except a few placed out of order
+  // Entries of one ONU sit together, except a few placed out of order, one
+  // of them always. The offered load is about one and a half frames.
   entries_per_onu = env.num_alloc / env.num_onu;
+  load = 3 * int'(RESET_FRAME_WORDS) / env.num_alloc;
+  if (load < 400) load = 400;
   for (int e = 0; e < env.num_alloc; e++) begin
     int onu;
     onu = $urandom % 100 == 0 ? int'($urandom % env.num_onu) : e / entries_per_onu;
+    if (e == env.num_alloc / 2 + 1) onu = 0;
     contract = random_contract(e + 1, onu);
+    if (e == env.num_alloc / 2 + 1) contract.enable = 1'b1;
     env.table_write(e, contract);
-    offered_words[e] = $urandom % 4 == 0 ? 0 : int'($urandom % 400);
+    offered_words[e] = $urandom % 4 == 0 ? 0 : int'($urandom % load);
   end
   env.vif.upstream_on = 1'b1;
   env.enable();
