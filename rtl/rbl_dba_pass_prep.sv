@@ -448,7 +448,7 @@ module rbl_dba_pass_prep
   end
 
   // Used-up report, written in slot B with its valid bit clear
-  assign o_rep_wr_en = p4_valid && p4_report_clear;
+  assign o_rep_wr_en = i_rst_n && p4_valid && p4_report_clear;
   assign o_rep_wr_addr = o_rep_wr_en ? p4_index : '0;
   assign o_rep_wr_data = o_rep_wr_en ?
       '{valid: 1'b0, occupancy: p4_occupancy, grant_ref: p4_grant_ref}

@@ -186,7 +186,8 @@ module rbl_dba_pass_update
   // ------------------------------------------------------------------------
   // Stage 3: write in slot B
 
-  assign o_state_wr_en = u2_valid && u2_write;
+  // Power-up values of the valid flops write nothing in the first reset cycle
+  assign o_state_wr_en = i_rst_n && u2_valid && u2_write;
   assign o_state_wr_addr = o_state_wr_en ? u2_index : '0;
   assign o_state_wr_data = o_state_wr_en ? u2_state : '0;
   assign o_state_wr_clear_new = o_state_wr_en && u2_pass1;

@@ -211,6 +211,21 @@ module rbl_dba_pass_tb
     );
   endfunction
 
+  function automatic string show_entry(input int e);
+    config_t c = m_cfg[e];
+    return $sformatf(
+        "enable %0d onu %0d %b reporting %0d class %0d weight %0d si %0d dbru %0d",
+        c.enable,
+        c.onu,
+        onu_mem[c.onu],
+        c.reporting,
+        c.surplus_class,
+        c.weight,
+        c.service_interval,
+        c.dbru_period
+    );
+  endfunction
+
   function automatic string show_report(input report_t r);
     return $sformatf("valid %0d occupancy %0d Gref %0d", r.valid, r.occupancy, r.grant_ref);
   endfunction
@@ -271,8 +286,8 @@ module rbl_dba_pass_tb
 
       fixed_due = s.si_phase == 0;
       dbru_due = c.dbru_period != 0 && s.dbru_phase == 0;
-      s.si_phase = (int'(s.si_phase) + 1) % (int'(c.service_interval) + 1);
-      s.dbru_phase = c.dbru_period == 0 ? 0 : (int'(s.dbru_phase) + 1) % int'(c.dbru_period);
+      s.si_phase = int'(s.si_phase) + 1 >= int'(c.service_interval) + 1 ? 0 : s.si_phase + 1;
+      s.dbru_phase = int'(s.dbru_phase) + 1 >= int'(c.dbru_period) ? 0 : s.dbru_phase + 1;
 
       if (!c.reporting) begin
         demand = (64'd1 << 24) - 1;
@@ -687,36 +702,16 @@ module rbl_dba_pass_tb
 
     // The tables against the model
     for (int e = 0; e < NUM_ALLOC; e++) begin
+      string where;
+      where = $sformatf("build %0d entry %0d (%s)", build_number, e, show_entry(e));
       if (state_mem[e] !== m_state[e]) begin
-        tb_fail($sformatf(
-                "build %0d entry %0d state %s, model %s",
-                build_number,
-                e,
-                show_state(
-                    state_mem[e]
-                ),
-                show_state(
-                    m_state[e]
-                )
-                ));
+        tb_fail({where, ": state ", show_state(state_mem[e]), ", model ", show_state(m_state[e])});
       end
       if (new_mem[e] !== m_new[e]) begin
-        tb_fail($sformatf(
-                "build %0d entry %0d new flag %0d, model %0d", build_number, e, new_mem[e], m_new[e]
-                ));
+        tb_fail({where, $sformatf(": new flag %0d, model %0d", new_mem[e], m_new[e])});
       end
       if (rep_mem[e] !== m_rep[e]) begin
-        tb_fail($sformatf(
-                "build %0d entry %0d report %s, model %s",
-                build_number,
-                e,
-                show_report(
-                    rep_mem[e]
-                ),
-                show_report(
-                    m_rep[e]
-                )
-                ));
+        tb_fail({where, ": report ", show_report(rep_mem[e]), ", model ", show_report(m_rep[e])});
       end
     end
     if (shortfall_seen - shortfall_base != m_shortfalls) begin
