@@ -8,16 +8,18 @@ include tools/tools.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
 
-TB_C_SOURCES = $(wildcard dv/model/*.c)
+TB_C_SOURCES = $(wildcard dv/model/rbl_psm_*.c)
 LINT_WAIVERS = rtl/lint/waivers.vlt
 DBA_LINT_WAIVERS = rtl/lint/waivers_dba.vlt
 
-# Open simulator for coverage and as the second simulator. Its gate
-# optimization took over seven minutes on the top-level testbench, whose tests
-# it inlines into one process, so it is turned off.
+# Open simulator for coverage and as the second simulator. The testbench
+# files count no coverage (dv/coverage/testbench.vlt), which also saves the
+# counter updates of every testbench line on every cycle.
+VERILATOR_JOBS ?= 2
 VERILATOR_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--timescale 1ps/1fs -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(abspath $(TB_C_SOURCES)) \
-	-CFLAGS -O1 -fno-gate --top-module {bench} {params} -Mdir {work}/obj -o sim -j 2 $(VERILATOR_EXTRA)
+	--timescale 1ps/1fs dv/coverage/testbench.vlt -F rtl/rbl_psm.f -F dv/tb/{bench}.f \
+	$(abspath $(TB_C_SOURCES)) --x-assign fast -CFLAGS -O2 --top-module {bench} {params} \
+	-Mdir {work}/obj -o sim -j $(VERILATOR_JOBS) $(VERILATOR_EXTRA)
 VERILATOR_RUN = {work}/obj/sim +TEST={test} +SEED={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+2
 
@@ -68,15 +70,17 @@ test:
 	  --only '$(ONLY)' --allow-empty --reuse || status=1; \
 	exit $$status
 
-# Line, branch and cover-point coverage of the RTL over the regression list,
-# all three builds and the unit benches, in the open simulator
+# Line, branch and cover-point coverage of the RTL over the regression list and
+# the random initial state share, all builds and the unit benches, in the open
+# simulator. The share's runs that make test left on unchanged builds are
+# taken over with their data.
 COVERAGE_OUT = $(OUT)/coverage
 RUN_TIMES = dv/coverage/run_times.txt
 COVERAGE_COMPILE = $(VERILATOR_COMPILE) --coverage-line --coverage-user
 
 coverage:
 	rm -rf $(COVERAGE_OUT)/data
-	mkdir -p $(COVERAGE_OUT)/data
+	mkdir -p $(COVERAGE_OUT)/data $(COVERAGE_OUT)/random-init
 	@status=0; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/data/{name}.dat' \
@@ -84,7 +88,14 @@ coverage:
 	  --known dv/tests/cases/known_issues.list --simulator verilator --skip dv/coverage/skip.list \
 	  --times $(RUN_TIMES) --write-times $(COVERAGE_OUT)/run_times.txt \
 	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)' --reuse || status=1; \
-	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat || exit 1; \
+	echo "random initial state"; \
+	SIM_COMPILE='$(COVERAGE_COMPILE)' \
+	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/random-init/{name}.dat' \
+	  python3 dv/scripts/run_regress.py --list dv/tests/cases/random_init.list \
+	  --known dv/tests/cases/known_issues.list --simulator verilator --out $(COVERAGE_OUT) --jobs $(JOBS) \
+	  --only '$(ONLY)' --allow-empty --reuse --reuse-runs $(COVERAGE_OUT)/random-init || status=1; \
+	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/data/*.dat \
+	  $$(ls $(COVERAGE_OUT)/random-init/*.dat 2> /dev/null) || exit 1; \
 	python3 dv/scripts/coverage_report.py $(COVERAGE_OUT)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --holes > $(COVERAGE_OUT)/holes.txt || status=1; \
 	grep -v '^    ' $(COVERAGE_OUT)/holes.txt; \

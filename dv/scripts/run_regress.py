@@ -141,6 +141,9 @@ def main():
                         help="name of the simulator, for known issues that hold in one only")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build whose command and sources are unchanged")
+    parser.add_argument("--reuse-runs", default="", metavar="DATA",
+                        help="with --reuse, take over a run whose passing log and data file in DATA are newer "
+                             "than its unchanged build")
     parser.add_argument("--allow-empty", action="store_true", help="pass when --only selects nothing")
     parser.add_argument("--skip", default="", help="runs left out of this list, <build>.<test>[.<seed>] <reason>")
     parser.add_argument("--times", default="",
@@ -182,6 +185,7 @@ def main():
         stamp_path = os.path.join(work, "build.stamp")
         stamp = source_stamp(cmd)
         if args.reuse and os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
+            reused_builds[target] = os.path.getmtime(stamp_path)
             return target, 0
         if os.path.exists(stamp_path):
             os.remove(stamp_path)
@@ -193,6 +197,15 @@ def main():
         return target, result.returncode
 
     failed_builds = set()
+    reused_builds = {}
+
+    def taken_over(name, build, bench, log_path):
+        """True where --reuse-runs finds this run's log and data newer than its reused build."""
+        built = reused_builds.get((bench, build))
+        if not args.reuse_runs or built is None:
+            return False
+        data = os.path.join(args.reuse_runs, f"{name}.dat")
+        return all(os.path.exists(path) and os.path.getmtime(path) > built for path in (log_path, data))
 
     def run_one(entry):
         build, test, seed = entry
@@ -205,14 +218,18 @@ def main():
                    params=params_of(bench, build), name=name)
         start = time.time()
         log_path = os.path.join(args.out, f"{name}.log")
-        try:
-            with open(log_path, "w") as log:
-                result = subprocess.run(
-                    cmd, shell=True, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout
-                )
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            return name, False, "wall-clock time-out", time.time() - start, []
+        reused = taken_over(name, build, bench, log_path)
+        if reused:
+            code = 0
+        else:
+            try:
+                with open(log_path, "w") as log:
+                    result = subprocess.run(
+                        cmd, shell=True, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout
+                    )
+                code = result.returncode
+            except subprocess.TimeoutExpired:
+                return name, False, "wall-clock time-out", time.time() - start, []
         elapsed = time.time() - start
         text = open(log_path, errors="replace").read()
         passed = re.search(rf"^RESULT PASS {re.escape(test)}\b", text, re.M) is not None
@@ -221,7 +238,7 @@ def main():
         if code != 0 or failed or not passed:
             reason = (failed.group(0) if failed else f"exit {code}, no PASS line")
             return name, False, reason, elapsed, metrics
-        return name, True, "", elapsed, metrics
+        return name, True, "(run of make test taken over)" if reused else "", elapsed, metrics
 
     known = read_reasons(args.known)
     times = read_times(args.times)
