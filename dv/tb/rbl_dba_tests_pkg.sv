@@ -200,6 +200,7 @@ package rbl_dba_tests_pkg;
   `include "rbl_dba_tests_basic.svh"
   `include "rbl_dba_tests_traffic.svh"
   `include "rbl_dba_tests_frame.svh"
+  `include "rbl_dba_tests_surplus.svh"
 
   task automatic run_test(virtual rbl_dba_tests_if vif, input int num_alloc, input int num_onu,
                           input int map_records, input int g_start);
@@ -222,6 +223,7 @@ package rbl_dba_tests_pkg;
       "dba_slow_framer": test_slow_framer();
       "dba_reset_mid_build": test_reset_mid_build();
       "dba_soak": test_soak();
+      "dba_surplus_saturation": test_surplus_saturation();
       default: tb_fail("unknown test");
     endcase
     env.finish();

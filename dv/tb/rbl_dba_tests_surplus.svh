@@ -1,0 +1,254 @@
+// Tests of the surplus classes under saturation
+
+// Statistics of the model that the other groups do not name
+localparam int SURPLUS_STAT_CLASS_ELIGIBLE = 21;
+localparam int SURPLUS_STAT_CLASS_NEED = 22;
+localparam int SURPLUS_STAT_CLASS_RECORD_CUT = 23;
+localparam int SURPLUS_STAT_ENTRY_CLASS = 49;
+localparam int SURPLUS_STAT_ENTRY_ELIGIBLE_START = 51;
+localparam int SURPLUS_STAT_ENTRY_SERVICE_DUE = 56;
+
+// Frame start as soon as the last map has been read, to keep long runs
+// short. The build is known done once its map is read, so the model is
+// never told a wrong running state.
+task automatic quick_frame(output int outcome, input int gap = 64);
+  int maps_before;
+  longint deadline;
+  maps_before = maps_checked;
+  env.frame_pulse();
+  env.wait_cycles(1);
+  outcome = env.last_outcome;
+  if (outcome != FS_BUILT) return;
+  deadline = env.vif.cycle + 2 * longint'(env.frame_period);
+  while (maps_checked == maps_before) begin
+    if (env.vif.cycle > deadline) tb_fail("map not read within two frame periods");
+    env.wait_cycles(8);
+  end
+  env.wait_cycles(gap);
+endtask
+
+// Payload of every Alloc-ID in the last map read, -1 without a record
+function automatic void surplus_payloads(ref int payload[MAX_ALLOC]);
+  foreach (payload[e]) payload[e] = -1;
+  foreach (read_records[i]) begin
+    int entry;
+    entry = entry_of_alloc[read_records[i].alloc_id];
+    if (entry >= 0) payload[entry] = record_payload(read_records[i]);
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+
+task automatic test_surplus_saturation();
+  int onus_per_class;
+  int entries_per_onu;
+  int per_class;
+  int warmup;
+  int maps;
+  int outcome;
+  int overhead[NUM_PROFILES];
+  int class_of[MAX_ALLOC];
+  int weight_of[MAX_ALLOC];
+  longint entry_sum[MAX_ALLOC];
+  longint class_sum[NUM_CLASSES + 1];
+  longint class_weight[NUM_CLASSES + 1];
+  int payload[MAX_ALLOC];
+  bit asleep[NUM_CLASSES + 1];
+  int missed_maps;
+  longint idle_unexplained;
+  int idle_maps;
+  real worst_error;
+  int worst_entry;
+  logic [31:0] build_worst;
+  contract_t contract;
+
+  env.start();
+  entries_per_onu = env.num_alloc / env.num_onu;
+  onus_per_class = env.num_onu / NUM_CLASSES > 4 ? 4 : env.num_onu / NUM_CLASSES;
+  per_class = onus_per_class * entries_per_onu;
+  warmup = 10;
+  maps = 256;
+  env.max_cycles += longint'(warmup + maps) * 2 * longint'(env.frame_period);
+
+  overhead = '{64, 40, 96, 24};
+  for (int p = 0; p < NUM_PROFILES; p++) env.reg_write(ADDR_OVERHEAD0 + ADDR_W'(4 * p), 32'(overhead[p]));
+  for (int u = 0; u < env.num_onu; u++) begin
+    env.onu_event(u, ONU_ENABLE);
+    if (u % NUM_PROFILES != 0) env.onu_event(u, ONU_SET_PROFILE, u % NUM_PROFILES);
+  end
+
+  // Each class has its own ONUs and weights spread from 1 to 255 in a
+  // shuffled order. Half the entries report a queue that never drains, the
+  // others do not report. The maximum rate never binds.
+  for (int k = 1; k <= NUM_CLASSES; k++) begin
+    int ranks[$];
+    for (int n = 0; n < per_class; n++) ranks.push_back(n);
+    ranks.shuffle();
+    class_weight[k] = 0;
+    class_sum[k] = 0;
+    for (int n = 0; n < per_class; n++) begin
+      int onu;
+      int entry;
+      onu = (k - 1) * onus_per_class + n / entries_per_onu;
+      entry = onu * entries_per_onu + n % entries_per_onu;
+      contract = plain_contract(3000 + entry, onu);
+      contract.surplus_class = k;
+      contract.weight = 1 + 254 * ranks[n] / (per_class - 1);
+      contract.max_rate = 65535;
+      contract.max_bucket = 65535;
+      if (n % 2 == 1) begin
+        contract.reporting = 1'b1;
+        contract.dbru_period = 1;
+        queue_words[entry] = OCC_MAX_REPORTED;
+        offered_words[entry] = 60_000;
+      end
+      env.table_write(entry, contract);
+      class_of[entry] = k;
+      weight_of[entry] = contract.weight;
+      class_weight[k] += contract.weight;
+    end
+  end
+
+  // The rest of the table is active without a class, so every build walks
+  // a full table
+  for (int e = NUM_CLASSES * per_class; e < env.num_alloc; e++) begin
+    env.table_write(e, plain_contract(3000 + e, e / entries_per_onu));
+    class_of[e] = 0;
+  end
+  for (int e = 0; e < MAX_ALLOC; e++) entry_sum[e] = 0;
+  foreach (asleep[k]) asleep[k] = 1'b0;
+
+  env.vif.round_trip_min = 2;
+  env.vif.round_trip_max = 3;
+  env.vif.upstream_on = 1'b1;
+  env.enable();
+
+  // In map m the classes above class m mod 5 have their ONUs in low power,
+  // so each class in turn receives the capacity and saturates it
+  missed_maps = 0;
+  idle_unexplained = 0;
+  idle_maps = 0;
+  for (int map = 0; map < warmup + maps; map++) begin
+    int top;
+    int frame_words;
+    int idle;
+    bit unexplained;
+    top = 1 + map % NUM_CLASSES;
+    for (int k = 1; k <= NUM_CLASSES; k++) begin
+      if (asleep[k] != (k < top)) begin
+        asleep[k] = k < top;
+        for (int j = 0; j < onus_per_class; j++)
+          env.onu_event((k - 1) * onus_per_class + j, asleep[k] ? ONU_LOW_POWER_IN : ONU_LOW_POWER_OUT);
+      end
+    end
+    quick_frame(outcome);
+    check(outcome == FS_BUILT, $sformatf("map %0d not built", map));
+    if (map < warmup) continue;
+    surplus_payloads(payload);
+
+    // Words per entry and class, from the map as read
+    for (int e = 0; e < NUM_CLASSES * per_class; e++) begin
+      if (payload[e] > 0) begin
+        entry_sum[e] += payload[e];
+        class_sum[class_of[e]] += payload[e];
+      end
+    end
+
+    // Missed surplus: the class received at least one record and one burst
+    // overhead for each eligible entry, and no record was cut
+    for (int k = 1; k <= NUM_CLASSES; k++) begin
+      int class_free;
+      class_free = rbl_dba_model_stat(model, STAT_CLASS_FREE, k);
+      if (class_free == 0 || rbl_dba_model_stat(model, SURPLUS_STAT_CLASS_ELIGIBLE, k) == 0) continue;
+      if (class_free < rbl_dba_model_stat(model, SURPLUS_STAT_CLASS_NEED, k) ||
+          rbl_dba_model_stat(model, SURPLUS_STAT_CLASS_RECORD_CUT, k) != 0)
+        continue;
+      for (int e = 0; e < NUM_CLASSES * per_class; e++) begin
+        if (class_of[e] != k || rbl_dba_model_stat(model, SURPLUS_STAT_ENTRY_ELIGIBLE_START, e) == 0) continue;
+        if (payload[e] <= 0) begin
+          missed_maps++;
+          $display("map %0d: entry %0d of class %0d (weight %0d) got no surplus, class free %0d need %0d", map, e,
+                   k, weight_of[e], class_free, rbl_dba_model_stat(model, SURPLUS_STAT_CLASS_NEED, k));
+          break;
+        end
+      end
+    end
+
+    // Idle words while an entry is still eligible, each explained from the
+    // map by its record size, the record limit or a burst overhead larger
+    // than the words left
+    frame_words = env.map_frame_words;
+    idle = frame_words - int'(env.vif.last_map_end);
+    unexplained = (rbl_dba_model_stat(model, STAT_MAP_IDLE_REASON, 0) & IDLE_UNEXPLAINED) != 0;
+    if (idle > 0 && rbl_dba_model_stat(model, STAT_MAP_ELIGIBLE_LEFT, 0) > 0) begin
+      idle_maps++;
+      for (int e = 0; e < env.num_alloc; e++) begin
+        bit onu_placed;
+        int onu;
+        if (rbl_dba_model_stat(model, STAT_ENTRY_ELIGIBLE_END, e) == 0) continue;
+        onu = env.contracts[e].onu;
+        onu_placed = 1'b0;
+        for (int i = onu * entries_per_onu; i < (onu + 1) * entries_per_onu; i++)
+          if (payload[i] >= 0) onu_placed = 1'b1;
+        if (payload[e] >= 0 && payload[e] + (env.contracts[e].reporting ? int'(dbru_words_now) : 0) >=
+            int'(GRANT_MAX))
+          continue;
+        if (payload[e] < 0 && int'(read_header.count) >= env.map_records) continue;
+        if (payload[e] < 0 && !onu_placed && overhead[env.contracts[e].onu % NUM_PROFILES] >= idle) continue;
+        unexplained = 1'b1;
+        $display("map %0d: %0d words idle while entry %0d (class %0d) is still eligible", map, idle, e,
+                 class_of[e]);
+        break;
+      end
+    end
+    if (unexplained) idle_unexplained += idle > 0 ? idle : 1;
+  end
+
+  // Share of each entry against its weight's share of its class
+  worst_error = 0.0;
+  worst_entry = -1;
+  for (int e = 0; e < NUM_CLASSES * per_class; e++) begin
+    real expected;
+    real error;
+    int k;
+    k = class_of[e];
+    check(class_sum[k] > 0, $sformatf("class %0d received nothing in %0d maps", k, maps));
+    expected = real'(class_sum[k]) * real'(weight_of[e]) / real'(class_weight[k]);
+    error = 100.0 * (real'(entry_sum[e]) - expected) / expected;
+    if (error < 0.0) error = -error;
+    if (error > worst_error) begin
+      worst_error = error;
+      worst_entry = e;
+    end
+  end
+  for (int k = 1; k <= NUM_CLASSES; k++)
+    metric($sformatf("surplus_class_words %0d %0d weight_sum %0d", k, class_sum[k], class_weight[k]));
+  metric($sformatf("surplus_share_error_pct_worst %0.2f", worst_error));
+  if (worst_entry >= 0)
+    $display("worst share: entry %0d class %0d weight %0d words %0d of %0d", worst_entry, class_of[worst_entry],
+             weight_of[worst_entry], entry_sum[worst_entry], class_sum[class_of[worst_entry]]);
+  metric($sformatf("idle_words_unexplained %0d", idle_unexplained));
+  metric($sformatf("surplus_idle_maps %0d", idle_maps));
+  metric($sformatf("surplus_missed_maps %0d", missed_maps));
+
+  env.vif.upstream_on = 1'b0;
+  for (int k = 1; k <= NUM_CLASSES; k++)
+    if (asleep[k]) for (int j = 0; j < onus_per_class; j++)
+      env.onu_event((k - 1) * onus_per_class + j, ONU_LOW_POWER_OUT);
+  env.settle();
+  env.check_registers();
+
+  // No report waited at any frame start, so the bound without the drain
+  // term applies
+  env.reg_read_raw(ADDR_BUILD_WORST, build_worst);
+  metric($sformatf("surplus_build_cycles_worst %0d bound %0d reports_waiting_worst %0d", build_worst,
+                   env.build_bound, env.waiting_worst));
+  if (env.waiting_worst == 0)
+    check(build_worst <= 32'(env.build_bound),
+          $sformatf("BUILD_WORST %0d over %0d with every class active", build_worst, env.build_bound));
+
+  check(worst_error <= 5.0, $sformatf("entry %0d has a share %0.2f %% off its weight's share", worst_entry,
+                                      worst_error));
+  check(idle_unexplained == 0, $sformatf("%0d idle words without a reason", idle_unexplained));
+  check(missed_maps == 0, $sformatf("%0d maps with an eligible entry of a funded class left out", missed_maps));
+endtask
