@@ -469,7 +469,7 @@ module rbl_dba_pass_tb
   endfunction
 
   function automatic bit rare();
-    return $urandom % NUM_ALLOC < 4;
+    return $urandom % NUM_ALLOC < 2;
   endfunction
 
   function automatic logic [15:0] pick_rate();
@@ -496,9 +496,13 @@ module rbl_dba_pass_tb
     c.dbru_period = PHASE_W'($urandom);
     // Pass 1 loads that mostly fit the frame, with a few heavy entries in
     // every table whatever its size
-    if (rare()) begin
+    if (rare() && chance(50)) begin
       c.fixed_words = mix == MIX_SATURATE ? '0 : GRANT_W'(GRANT_MAX - ($urandom % 300));
-      c.assured_rate = pick_rate();
+      c.assured_rate = '0;
+      c.assured_bucket = '0;
+    end else if (rare()) begin
+      c.fixed_words = '0;
+      c.assured_rate = CREDIT_W'(pick(2048, 16000));
       c.assured_bucket = pick_rate();
     end else begin
       c.fixed_words = chance(45) ? '0 : GRANT_W'($urandom % (16000 / NUM_ALLOC + 1));
@@ -556,7 +560,7 @@ module rbl_dba_pass_tb
     case (mix)
       MIX_SATURATE: build_cfg.frame_words = WORD_W'(pick(10000, 65535));
       MIX_BUDGET: build_cfg.frame_words = 16'hFFFF;
-      default: build_cfg.frame_words = chance(20) ? 16'hFFFF : WORD_W'($urandom);
+      default: build_cfg.frame_words = chance(20) ? 16'hFFFF : WORD_W'(pick(4000, 65535));
     endcase
     if (mix == MIX_BUDGET) begin
       build_cfg.ploamu_words = '0;
