@@ -201,6 +201,7 @@ package rbl_dba_tests_pkg;
   `include "rbl_dba_tests_traffic.svh"
   `include "rbl_dba_tests_frame.svh"
   `include "rbl_dba_tests_surplus.svh"
+  `include "rbl_dba_tests_reports.svh"
 
   task automatic run_test(virtual rbl_dba_tests_if vif, input int num_alloc, input int num_onu,
                           input int map_records, input int g_start);
@@ -224,6 +225,7 @@ package rbl_dba_tests_pkg;
       "dba_reset_mid_build": test_reset_mid_build();
       "dba_soak": test_soak();
       "dba_surplus_saturation": test_surplus_saturation();
+      "dba_reports_line_rate", "dba_stale_reports", "dba_seq_wrap", "dba_silent_onu", "dba_config_rewrite", "dba_over_grant": run_reports_test(test_name);
       default: tb_fail("unknown test");
     endcase
     env.finish();
