@@ -40,6 +40,14 @@ ASAP7_SLOW_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7,$(shell \
 	print-WC_NLDM_LIB_FILES 2>/dev/null))
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(OUT)/synth $(ASAP7_SLOW_LIBS)
 
+# Synthesis of the allocation engine's default build, with the kit's memory
+# macros as cells from their Liberty files
+ASAP7_MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib)
+SYNTH_THREADS ?= 4
+SYNTH_DBA_CMD = $(GATESYN) tools/synth_dba.tcl $(OUT)/synth-dba rtl/rbl_dba_default.f \
+	$(SYNTH_THREADS) $(ASAP7_SLOW_LIBS) --macros $(ASAP7_MACRO_LIBS)
+
 # Layout of the default build: synthesis from the flow's variables, the stock
 # flow on the router, then the sign-off table. The flow's own synthesis step is
 # marked old (-o), so make takes our netlist as it is.
