@@ -31,7 +31,7 @@ else
   SIM_RUN = $(TEAM_SIM_RUN)
 endif
 
-.PHONY: all lint elab test coverage synth
+.PHONY: all lint elab test coverage synth synth-dba
 
 all: lint elab test
 
@@ -105,3 +105,7 @@ coverage:
 synth:
 	mkdir -p $(OUT)/synth
 	$(SYNTH_CMD) 2>&1 | tee $(OUT)/synth/synth.log
+
+synth-dba:
+	mkdir -p $(OUT)/synth-dba
+	set -o pipefail; $(SYNTH_DBA_CMD) 2>&1 | tee $(OUT)/synth-dba/synth.log
