@@ -202,6 +202,8 @@ package rbl_dba_tests_pkg;
   `include "rbl_dba_tests_frame.svh"
   `include "rbl_dba_tests_surplus.svh"
   `include "rbl_dba_tests_reports.svh"
+  `include "rbl_dba_tests_onu.svh"
+  `include "rbl_dba_tests_directed.svh"
 
   task automatic run_test(virtual rbl_dba_tests_if vif, input int num_alloc, input int num_onu,
                           input int map_records, input int g_start);
@@ -226,6 +228,8 @@ package rbl_dba_tests_pkg;
       "dba_soak": test_soak();
       "dba_surplus_saturation": test_surplus_saturation();
       "dba_reports_line_rate", "dba_stale_reports", "dba_seq_wrap", "dba_silent_onu", "dba_config_rewrite", "dba_over_grant": run_reports_test(test_name);
+      "dba_onu_low_power", "dba_onu_fwi", "dba_onu_ploamu", "dba_onu_event_at_build": run_onu_test(test_name);
+      "dba_directed_quiet", "dba_directed_full_queue", "dba_directed_too_large", "dba_directed_table_full": run_directed_test(test_name);
       default: tb_fail("unknown test");
     endcase
     env.finish();
