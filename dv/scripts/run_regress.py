@@ -11,20 +11,64 @@ import sys
 import threading
 import time
 
-BENCHES = [
-    ("unit_estimator_", "rbl_psm_estimator_tb"),
-    ("unit_timebase_core_", "rbl_psm_timebase_core_tb"),
-]
-TOP_BENCH = "rbl_psm_tb"
 SOURCE_DIRS = ["rtl", "dv/tb", "dv/model"]
-BUILD_PARAMS = {
-    "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
-    "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1},
-    "max": {"GRANT_DEPTH": 32, "NUM_CLASSES": 16, "NUM_DOMAINS": 8, "FRAC_WIDTH": 32, "BUILD": 2},
-    # Test build only: the default build with the local time starting 2^23 cycles before its wrap
-    "wrap": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1,
-             "LOCAL_TIME_START": 4286578688},
+
+# Benches and builds of each block. A unit bench gets the build parameters it
+# declares (the controller's unit benches take the fraction width only).
+BLOCKS = {
+    "psm": {
+        "benches": [
+            ("unit_estimator_", "rbl_psm_estimator_tb"),
+            ("unit_timebase_core_", "rbl_psm_timebase_core_tb"),
+        ],
+        "top": "rbl_psm_tb",
+        "unit_params": ["FRAC_WIDTH"],
+        "builds": {
+            "min": {"GRANT_DEPTH": 8, "NUM_CLASSES": 4, "NUM_DOMAINS": 4, "FRAC_WIDTH": 24, "BUILD": 0},
+            "default": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32,
+                        "BUILD": 1},
+            "max": {"GRANT_DEPTH": 32, "NUM_CLASSES": 16, "NUM_DOMAINS": 8, "FRAC_WIDTH": 32, "BUILD": 2},
+            # Test build only: the default build with the local time starting 2^23 cycles before its wrap
+            "wrap": {"GRANT_DEPTH": 16, "NUM_CLASSES": 8, "NUM_DOMAINS": 6, "FRAC_WIDTH": 32, "BUILD": 1,
+                     "LOCAL_TIME_START": 4286578688},
+        },
+    },
+    "dba": {
+        "benches": [
+            ("unit_ram_", "rbl_dba_ram_tb"),
+            ("unit_tables_", "rbl_dba_tables_tb"),
+            ("unit_map_out_", "rbl_dba_map_out_tb"),
+            ("unit_frame_", "rbl_dba_frame_tb"),
+            ("unit_regs_", "rbl_dba_regs_tb"),
+            ("unit_onu_", "rbl_dba_onu_tb"),
+            ("unit_report_", "rbl_dba_report_tb"),
+            ("unit_layout_", "rbl_dba_layout_tb"),
+            ("unit_pass_", "rbl_dba_pass_tb"),
+        ],
+        "top": "rbl_dba_tb",
+        "unit_params": ["NUM_ALLOC", "NUM_ONU", "MAP_RECORDS", "G_START"],
+        "builds": {
+            "min": {"NUM_ALLOC": 64, "NUM_ONU": 16, "MAP_RECORDS": 64},
+            "default": {"NUM_ALLOC": 256, "NUM_ONU": 64, "MAP_RECORDS": 256},
+            "max": {"NUM_ALLOC": 1024, "NUM_ONU": 256, "MAP_RECORDS": 512},
+            # Test build only: the default build with every grant counter starting 2^12 below its wrap
+            "gwrap": {"NUM_ALLOC": 256, "NUM_ONU": 64, "MAP_RECORDS": 256, "G_START": 4096},
+        },
+    },
 }
+BENCHES = BLOCKS["psm"]["benches"]
+TOP_BENCH = BLOCKS["psm"]["top"]
+BUILD_PARAMS = BLOCKS["psm"]["builds"]
+UNIT_PARAMS = BLOCKS["psm"]["unit_params"]
+
+
+def declared_params(bench):
+    """Parameter names a bench declares, so a unit bench gets only those."""
+    path = os.path.join("dv", "tb", f"{bench}.sv")
+    if not os.path.exists(path):
+        return set()
+    return set(re.findall(r"parameter\s+(?:int\s+|logic\s*(?:\[[^]]*\]\s*)?)?(\w+)\s*=",
+                          open(path).read()))
 
 
 def bench_of(test):
@@ -132,6 +176,7 @@ def fill(template, **values):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="psm")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="")
@@ -150,6 +195,11 @@ def main():
                         help="expected seconds per run, <build>.<test>[.<seed>] <seconds>; longest start first")
     parser.add_argument("--write-times", default="", help="write the seconds each run took to this file")
     args = parser.parse_args()
+
+    global BENCHES, TOP_BENCH, BUILD_PARAMS, UNIT_PARAMS
+    block = BLOCKS[args.block]
+    BENCHES, TOP_BENCH = block["benches"], block["top"]
+    BUILD_PARAMS, UNIT_PARAMS = block["builds"], block["unit_params"]
 
     compile_cmd = os.environ["SIM_COMPILE"]
     run_cmd = os.environ["SIM_RUN"]
@@ -173,7 +223,8 @@ def main():
     def params_of(bench, build):
         wanted = BUILD_PARAMS[build].items()
         if bench != TOP_BENCH:
-            wanted = [(k, v) for k, v in wanted if k == "FRAC_WIDTH"]
+            declared = declared_params(bench)
+            wanted = [(k, v) for k, v in wanted if k in UNIT_PARAMS and k in declared]
         return " ".join(f"-G{k}={v}" for k, v in wanted)
 
     def build_one(target):
