@@ -24,6 +24,11 @@ POPPY_COMPILE = $(POPPY) elab -F rtl/rbl_psm.f -F dv/tb/{bench}.f --top {bench} 
 POPPY_RUN = $(POPPY) sim -F rtl/rbl_psm.f -F dv/tb/{bench}.f $(TB_C_SOURCES) --top {bench} \
 	{params} --timescale 1ps/1fs --seed {seed} --cache {work}/cache \
 	+TEST={test} +SEED={seed}
+TEAM_SIM_DBA_COMPILE = $(POPPY) elab -F rtl/rbl_dba.f -F dv/tb/{bench}.f --top {bench} {params} \
+	--timescale 1ps/1fs > /dev/null
+TEAM_SIM_DBA_RUN = $(POPPY) sim -F rtl/rbl_dba.f -F dv/tb/{bench}.f $(DBA_TB_C_SOURCES) --top {bench} \
+	{params} --timescale 1ps/1fs --seed {seed} --cache {work}/cache \
+	+TEST={test} +SEED={seed}
 
 # Design check: no latch, no combinational loop, no undriven or multiply driven net
 define ELAB_BUILD
