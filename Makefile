@@ -9,6 +9,7 @@ include formal/formal.mk
 include dv/mutants/mutants.mk
 
 TB_C_SOURCES = $(wildcard dv/model/rbl_psm_*.c)
+DBA_TB_C_SOURCES = dv/model/rbl_dba_model.c
 LINT_WAIVERS = rtl/lint/waivers.vlt
 DBA_LINT_WAIVERS = rtl/lint/waivers_dba.vlt
 
@@ -22,13 +23,21 @@ VERILATOR_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -W
 	-Mdir {work}/obj -o sim -j $(VERILATOR_JOBS) $(VERILATOR_EXTRA)
 VERILATOR_RUN = {work}/obj/sim +TEST={test} +SEED={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+2
+VERILATOR_DBA_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ps/1fs -F rtl/rbl_dba.f -F dv/tb/{bench}.f $(abspath $(DBA_TB_C_SOURCES)) \
+	--x-assign fast -CFLAGS -O2 --top-module {bench} {params} -Mdir {work}/obj -o sim \
+	-j $(VERILATOR_JOBS) $(VERILATOR_EXTRA)
 
 ifeq ($(SIM),verilator)
   SIM_COMPILE = $(VERILATOR_COMPILE)
   SIM_RUN = $(VERILATOR_RUN)
+  DBA_SIM_COMPILE = $(VERILATOR_DBA_COMPILE)
+  DBA_SIM_RUN = $(VERILATOR_RUN)
 else
   SIM_COMPILE = $(TEAM_SIM_COMPILE)
   SIM_RUN = $(TEAM_SIM_RUN)
+  DBA_SIM_COMPILE = $(TEAM_SIM_DBA_COMPILE)
+  DBA_SIM_RUN = $(TEAM_SIM_DBA_RUN)
 endif
 
 .PHONY: all lint elab test coverage synth synth-dba
@@ -60,7 +69,7 @@ test:
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --simulator $(SIM) --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
-	  --times $(RUN_TIMES) --only '$(ONLY)' || status=1; \
+	  --times $(RUN_TIMES) --only '$(ONLY)' $(if $(ONLY),--allow-empty) || status=1; \
 	echo "random initial state"; \
 	mkdir -p $(COVERAGE_OUT)/random-init; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
@@ -68,6 +77,13 @@ test:
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/random_init.list \
 	  --known dv/tests/cases/known_issues.list --simulator verilator --out $(COVERAGE_OUT) --jobs $(JOBS) \
 	  --only '$(ONLY)' --allow-empty --reuse || status=1; \
+	echo "allocation engine"; \
+	python3 dv/tests/check_dba_regs_header.py || status=1; \
+	SIM_COMPILE='$(DBA_SIM_COMPILE)' SIM_RUN='$(DBA_SIM_RUN)' \
+	  python3 dv/scripts/run_regress.py --block dba --list dv/tests/cases/dba_regress.list \
+	  --known dv/tests/cases/dba_known_issues.list --simulator $(SIM) --out $(OUT)/test-dba-$(SIM) \
+	  --jobs $(JOBS) \
+	  --only '$(ONLY)' --allow-empty || status=1; \
 	exit $$status
 
 # Line, branch and cover-point coverage of the RTL over the regression list and
