@@ -95,7 +95,12 @@ class rbl_dba_env;
     this.g_start = g_start;
     build_bound = 24 * num_alloc + 512;
     frame_period = build_bound + 512;
-    max_cycles = 64'd40_000_000;
+    // The longest test runs a few hundred frame periods
+    max_cycles = 400 * longint'(frame_period);
+    begin
+      int maps;
+      if ($value$plusargs("MAPS=%d", maps)) max_cycles += 2 * longint'(maps) * longint'(frame_period);
+    end
     in_reset = 1'b0;
     reset_seen = 1'b0;
     init_seen = 1'b0;
@@ -517,22 +522,35 @@ class rbl_dba_env;
   // ------------------------------------------------------------------------
   // Input ports
 
+  // A port that stays closed for four frame periods fails the test
+  function void port_deadline(input longint since, input string port);
+    if (vif.cycle > since + 4 * longint'(frame_period) + 16 * longint'(num_alloc))
+      tb_fail($sformatf("%s not ready for %0d cycles", port, vif.cycle - since));
+  endfunction
+
   task onu_event(input int onu, input onu_event_e kind, input int profile = 0);
+    longint since;
     while (onu_busy) @(posedge vif.clk);
     onu_busy = 1'b1;
+    since = vif.cycle;
     vif.onu_valid <= 1'b1;
     vif.onu_index <= ONU_W'(onu);
     vif.onu_event <= kind;
     vif.onu_profile <= PROFILE_W'(profile);
-    do @(posedge vif.clk); while (vif.onu_ready !== 1'b1 || vif.rst_n !== 1'b1);
+    do begin
+      @(posedge vif.clk);
+      port_deadline(since, "o_onu_ready");
+    end while (vif.onu_ready !== 1'b1 || vif.rst_n !== 1'b1);
     vif.onu_valid <= 1'b0;
     onu_busy = 1'b0;
   endtask
 
   task directed(input directed_kind_e kind, input int alloc_id, input int words, input bit dbru = 1'b0,
                 input bit ploamu = 1'b0, input bit fwi = 1'b0, input int profile = 0);
+    longint since;
     while (directed_busy) @(posedge vif.clk);
     directed_busy = 1'b1;
+    since = vif.cycle;
     vif.directed_valid <= 1'b1;
     vif.directed_kind <= kind;
     vif.directed_alloc_id <= ALLOC_ID_W'(alloc_id);
@@ -541,7 +559,10 @@ class rbl_dba_env;
     vif.directed_ploamu <= ploamu;
     vif.directed_fwi <= fwi;
     vif.directed_profile <= PROFILE_W'(profile);
-    do @(posedge vif.clk); while (vif.directed_ready !== 1'b1 || vif.rst_n !== 1'b1);
+    do begin
+      @(posedge vif.clk);
+      port_deadline(since, "o_directed_ready");
+    end while (vif.directed_ready !== 1'b1 || vif.rst_n !== 1'b1);
     vif.directed_valid <= 1'b0;
     directed_busy = 1'b0;
   endtask

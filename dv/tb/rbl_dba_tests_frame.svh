@@ -161,17 +161,23 @@ task automatic test_reset_mid_build();
       default: delay = build_time - 1 - longint'($urandom % 8);
     endcase
     if (round % 2 == 1) begin
-      // mid-read: a slow framer has started on the map when reset comes
+      // mid-read: a slow framer has taken the header when reset comes
+      longint deadline;
       env.vif.framer_ready_ppm = 50_000;
       env.frame_pulse();
+      deadline = env.vif.cycle + 2 * longint'(env.frame_period);
+      while (env.vif.reading_map !== 1'b1) begin
+        if (env.vif.cycle > deadline) tb_fail("the framer never started on the map");
+        env.wait_cycles(1);
+      end
+      delay = 1 + longint'($urandom % 20);
       env.wait_cycles(delay);
-      while (env.vif.map_valid !== 1'b1 || env.vif.reading_map !== 1'b1) env.wait_cycles(1);
-      env.wait_cycles(1 + $urandom % 40);
     end else begin
       env.frame_pulse();
       env.wait_cycles(delay);
     end
     metric($sformatf("reset_round %0d delay %0d mid_read %0d", round, delay, round % 2));
+    // after the frame start, or after the header for a reset in mid-read
     reset_with_offers(2 + $urandom % 6);
     env.vif.framer_ready_ppm = 1_000_000;
     env.wait_init();
