@@ -90,69 +90,146 @@ status against the model. It prints ``METRIC build_cycles_worst <n> bound
 Tests
 -----
 
-=========================  ====================================================
-Test                       What it checks
-=========================  ====================================================
-``dba_init_walk``          Reset, the init walk within ``2 * 8 * NUM_ALLOC``
-                           cycles, no input port ready before it ends, a
-                           frame start and a table command during the walk
-                           (ignored, and busy until the walk ends), the
-                           tables as the walk leaves them, refused commands,
-                           reset values, unmapped addresses, byte strobes,
-                           the test and clear of interrupt causes, and an
-                           empty map after the walk
-``dba_fixed_assured``      Up to 64 entries on up to 16 ONUs with fixed words
-                           (service intervals 1 to 4) and assured rates that
-                           fit the frame, with reports and backpressure. In
-                           every map, from the model's statistics, each
-                           entry gets all its fixed and assured words due and
-                           no shortfall is counted. From the maps themselves,
-                           each fixed entry has a record of its fixed words
-                           in every service interval.
-``dba_overbooked``         32 entries with about 72,000 fixed words a frame:
-                           a shortfall in every map, the frame filled to
-                           within one record of ``FRAME_WORDS`` and never
-                           beyond, and a smaller ``FRAME_WORDS`` written
-                           during a build taken from the next map
-``dba_grant_limit``        One entry alone with 100,000 words queued: records
-                           of exactly 16,383 words; a directed allocation of
-                           20,000 words cut to 16,383; fixed words one above
-                           ``16,383 - DBRU_WORDS`` refused and at the limit
-                           accepted, for two DBRu sizes
-``dba_empty_maps``         Header-only maps back to back, maps of only quiet
-                           windows (one or two a map, one the whole frame),
-                           a window longer than the frame dropped and
-                           counted, and maps whose ONUs are all in low power
-``dba_record_limit``       Every entry wants a DBRu record and four directed
-                           allocations are queued each map: each map holds
-                           exactly ``MAP_RECORDS`` records and record cuts
-                           are counted
-``dba_slow_framer``        A stopped framer: two maps built, the next frame
-                           starts skipped; the maps read afterwards are the
-                           ones built. The last beat of a map taken in the
-                           cycle of a frame start (skipped) and a frame start
-                           in the next cycle (built). A framer that takes
-                           three frames a map. A frame start a few cycles
-                           into a build (overrun).
-``dba_reset_mid_build``    Resets at the start, middle and end of a build and
-                           while the framer is in the middle of a map, each
-                           followed by an APB read, a report, an ONU event, a
-                           directed request and a frame start in the first
-                           cycle after reset; the tables are written again
-                           and maps follow
-``dba_soak``               Random contracts on every entry (a few out of ONU
-                           order, a few refused), reports from the upstream
-                           model, random ONU events, directed requests,
-                           injected reports in and out of the window, config
-                           rewrites (some moving the entry), register writes,
-                           unmapped accesses and backpressure; every fourth
-                           frame start meets an APB write, a report, an ONU
-                           event and a directed request in its own cycle. In
-                           every map the model's statistics show no entry
-                           granted beyond its demand and fixed words or its
-                           credits, and no idle word or starved entry that
-                           the specification does not explain.
-=========================  ====================================================
+=============================  ================================================
+Test                           What it checks
+=============================  ================================================
+``dba_init_walk``              Reset, the init walk within ``2 * 8 * NUM_ALLOC``
+                               cycles, no input port ready before it ends, a
+                               frame start and a table command during the walk
+                               (ignored, and busy until the walk ends), the
+                               tables as the walk leaves them, refused commands,
+                               reset values, unmapped addresses, byte strobes,
+                               the test and clear of interrupt causes, and an
+                               empty map after the walk
+``dba_fixed_assured``          Up to 64 entries on up to 16 ONUs with fixed words
+                               (service intervals 1 to 4) and assured rates that
+                               fit the frame, with reports and backpressure. In
+                               every map, from the model's statistics, each
+                               entry gets all its fixed and assured words due and
+                               no shortfall is counted. From the maps themselves,
+                               each fixed entry has a record of its fixed words
+                               in every service interval.
+``dba_overbooked``             32 entries with about 72,000 fixed words a frame:
+                               a shortfall in every map, the frame filled to
+                               within one record of ``FRAME_WORDS`` and never
+                               beyond, and a smaller ``FRAME_WORDS`` written
+                               during a build taken from the next map
+``dba_grant_limit``            One entry alone with 100,000 words queued: records
+                               of exactly 16,383 words; a directed allocation of
+                               20,000 words cut to 16,383; fixed words one above
+                               ``16,383 - DBRU_WORDS`` refused and at the limit
+                               accepted, for two DBRu sizes
+``dba_empty_maps``             Header-only maps back to back, maps of only quiet
+                               windows (one or two a map, one the whole frame),
+                               a window longer than the frame dropped and
+                               counted, and maps whose ONUs are all in low power
+``dba_record_limit``           Every entry wants a DBRu record and four directed
+                               allocations are queued each map: each map holds
+                               exactly ``MAP_RECORDS`` records and record cuts
+                               are counted
+``dba_slow_framer``            A stopped framer: two maps built, the next frame
+                               starts skipped; the maps read afterwards are the
+                               ones built. The last beat of a map taken in the
+                               cycle of a frame start (skipped) and a frame start
+                               in the next cycle (built). A framer that takes
+                               three frames a map. A frame start a few cycles
+                               into a build (overrun).
+``dba_reset_mid_build``        Resets at the start, middle and end of a build and
+                               while the framer is in the middle of a map, each
+                               followed by an APB read, a report, an ONU event, a
+                               directed request and a frame start in the first
+                               cycle after reset; the tables are written again
+                               and maps follow
+``dba_soak``                   Random contracts on every entry (a few out of ONU
+                               order, a few refused), reports from the upstream
+                               model, random ONU events, directed requests,
+                               injected reports in and out of the window, config
+                               rewrites (some moving the entry), register writes,
+                               unmapped accesses and backpressure; every fourth
+                               frame start meets an APB write, a report, an ONU
+                               event and a directed request in its own cycle. In
+                               every map the model's statistics show no entry
+                               granted beyond its demand and fixed words or its
+                               credits, and no idle word or starved entry that
+                               the specification does not explain.
+``dba_surplus_saturation``     Every surplus class with its own ONUs and weights
+                               from 1 to 255, half of the entries without reports
+                               and half with queues that never drain. In map m the
+                               classes above class m mod 5 are in low power, so
+                               each class in turn receives the capacity. Over 256
+                               maps, from the maps read: each entry's words within
+                               5 % of its weight's share of its class, no idle word
+                               while an entry is still eligible unless its record
+                               size, the record limit or a burst overhead explains
+                               it, and no eligible entry of a class that covers one
+                               record and one burst overhead per entry left without
+                               surplus. ``BUILD_WORST`` within
+                               ``24 * NUM_ALLOC + 512`` with every class active
+``dba_reports_line_rate``      Every entry has a DBRu-only record in every map.
+                               Bursts of one report a cycle for the two maps before
+                               the last one built, up to ``2 * MAP_RECORDS + 64`` a
+                               frame, split in four ways around a frame start:
+                               ``o_report_ready`` never low, every report sent is
+                               accepted, and every one is applied
+``dba_stale_reports``          Reports for an entry beyond the table (not in the
+                               maximum build, whose entry field cannot hold it),
+                               for d of 0, 1, 8 and 255, for a snapshot slot never
+                               valid and one without the entry's DBRu record, for
+                               the map being built, and after reset for a map
+                               before it: each counts ``CNT_STALE`` and leaves the
+                               report table as it was
+``dba_seq_wrap``               300 maps with reports from the upstream model and
+                               frame starts as soon as each map is read: sequence
+                               numbers wrap in order, no report is stale, every
+                               report is applied and grants go on after the wrap
+``dba_silent_onu``             One report of 100,000 words and then no more, for an
+                               entry with 16,000 fixed words: over 1,080 maps (more
+                               than 2^24 words granted after the report) the words
+                               beyond the fixed ones never exceed what is left of
+                               the report, and once it is used up the entry gets
+                               exactly its fixed words. With ``G_START`` near the
+                               wrap, ``G`` wraps while the report is valid.
+``dba_config_rewrite``         An entry with a live report of 40,000 words is
+                               rewritten keeping its Alloc-ID and ONU (report kept,
+                               assured words granted from it), then moved to
+                               another Alloc-ID and ONU (report and every snapshot
+                               slot cleared, a report in flight for the old
+                               allocation stale, no words granted to the new one)
+``dba_over_grant``             Random contracts and traffic: in every map each
+                               active reporting entry is granted at most its demand
+                               at pass 1 plus its fixed words when due, taken from
+                               the maps read, and the model counts no over-grant
+``dba_onu_low_power``          An ONU with fixed, assured and surplus words gets
+                               only DBRu-only records in low power, then a PLOAMu
+                               record and FWI records, while another ONU is served,
+                               and is served again from the map after it wakes
+``dba_onu_fwi``                FWI on every record of its ONU from the next map, an
+                               empty record with FWI for an ONU with nothing else
+                               due, and neither after forced wake is turned off
+``dba_onu_ploamu``             PLOAMu words between the overhead and the ONU's first
+                               record, only that record flagged, an empty PLOAMu
+                               record for an ONU with nothing else due, and no
+                               PLOAMu in the map after it was placed
+``dba_onu_event_at_build``     Enable, low power in and out, PLOAMu, FWI and
+                               disable, each accepted in the cycle of a frame start
+                               and seen in the map of that frame start
+``dba_directed_quiet``         A quiet window alone moves the table's records behind
+                               it and makes no record. Windows of 0 words and of the
+                               whole frame are taken.
+``dba_directed_full_queue``    Eight requests fill the queue and hold
+                               ``o_directed_ready`` low, a ninth waits for a build,
+                               and the eight are placed in queue order at the
+                               starts the specification gives
+``dba_directed_too_large``     A request larger than the capacity left waits and
+                               holds the requests behind it, a directed allocation
+                               with PLOAMu starts after its overhead and the PLOAMu
+                               words, and requests larger than the frame are
+                               dropped and count ``CNT_DIRECTED_DROPPED``
+``dba_directed_table_full``    A window and four allocations in each map ahead of a
+                               table that asks for more words or records than the
+                               map holds: the directed records come first at the
+                               specified starts and the table fills the rest
+=============================  ================================================
 
 Cover points
 ------------
