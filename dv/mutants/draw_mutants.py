@@ -8,6 +8,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+DBA_TABLE = os.path.join(ROOT, "dv", "mutants", "dba_mutants.tsv")
 
 # Units and their files, in the order of the table
 UNITS = [
@@ -23,6 +24,25 @@ UNITS = [
     ("grant_sched", ["rtl/rbl_psm_grant_sched.sv"]),
     ("regs", ["rtl/rbl_psm_regs.sv"]),
 ]
+
+# Units of the allocation engine; its wrappers and package take no fault
+DBA_UNITS = [
+    ("frame", ["rtl/rbl_dba_frame.sv"]),
+    ("tables", ["rtl/rbl_dba_tables.sv"]),
+    ("report", ["rtl/rbl_dba_report.sv"]),
+    ("pass", ["rtl/rbl_dba_pass.sv", "rtl/rbl_dba_pass_prep.sv", "rtl/rbl_dba_pass_sums.sv",
+              "rtl/rbl_dba_pass_update.sv", "rtl/rbl_dba_divider.sv"]),
+    ("layout", ["rtl/rbl_dba_layout.sv", "rtl/rbl_dba_directed.sv"]),
+    ("map_out", ["rtl/rbl_dba_map_out.sv"]),
+    ("onu", ["rtl/rbl_dba_onu.sv"]),
+    ("regs", ["rtl/rbl_dba_regs.sv"]),
+]
+
+# Each block has its own table, row ids (d1m01, a1m01) and random sources
+BLOCKS = {
+    "psm": {"units": UNITS, "table": TABLE, "id": "d", "source": "draw"},
+    "dba": {"units": DBA_UNITS, "table": DBA_TABLE, "id": "a", "source": "dba.draw"},
+}
 
 CONTROL_COUNT = 15
 DATA_COUNT = 15
@@ -610,11 +630,11 @@ def write_table(rows, notes, path=TABLE):
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
-def all_candidates():
+def all_candidates(units=UNITS):
     modules = module_names()
     types = type_names()
     pool = {}
-    for unit, files in UNITS:
+    for unit, files in units:
         for path in files:
             for number, klass, operator, old, new in candidates(path, modules, types):
                 pool.setdefault((unit, klass), []).append({
@@ -629,60 +649,72 @@ def main():
     parser.add_argument("--add", nargs=2, type=int, metavar=("CONTROL", "DATA"),
                         help="a later draw: add this many control and data rows")
     parser.add_argument("--units", default="", help="units of a later draw, all by default")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="psm")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="print the rows the draw gives instead of writing the table")
     args = parser.parse_args()
 
-    pool = all_candidates()
+    block = BLOCKS[args.block]
+    block_units = block["units"]
+    table = block["table"]
+    source = block["source"]
+    pool = all_candidates(block_units)
     if args.list:
         for (unit, klass), items in sorted(pool.items()):
             for item in items:
                 print(f"{unit}\t{klass}\t{item['file']}:{item['line']}\t{item['operator']}\t"
                       f"{item['old_text']}\t->\t{item['new_text']}")
-        for unit, _ in UNITS:
+        for unit, _ in block_units:
             print(f"# {unit}: {len(pool.get((unit, 'control'), []))} control, "
                   f"{len(pool.get((unit, 'data'), []))} data")
         return 0
 
     if args.add is None:
-        if os.path.exists(TABLE):
+        if os.path.exists(table) and not args.dry_run:
             print("the table exists: the first draw is made once, later draws use --add")
             return 1
         picks = []
         # One control and one data line of every unit, then the rest from all units
-        for unit, _ in UNITS:
+        for unit, _ in block_units:
             for klass in ("control", "data"):
-                picks += shuf(pool.get((unit, klass), []), 1, f"draw1.{unit}.{klass}")
+                picks += shuf(pool.get((unit, klass), []), 1, f"{source}1.{unit}.{klass}")
         for klass, total in (("control", CONTROL_COUNT), ("data", DATA_COUNT)):
             taken = sum(1 for p in picks if p["class"] == klass)
-            rest = [item for unit, _ in UNITS for item in pool.get((unit, klass), [])
+            rest = [item for unit, _ in block_units for item in pool.get((unit, klass), [])
                     if item not in picks]
-            picks += shuf(rest, total - taken, f"draw1.{klass}")
+            picks += shuf(rest, total - taken, f"{source}1.{klass}")
         rows = []
         notes = [f"# Draw 1: one line of each unit and class by shuf -n 1 "
-                 f"--random-source=<(yes draw1.UNIT.CLASS), then the rest of the "
+                 f"--random-source=<(yes {source}1.UNIT.CLASS), then the rest of the "
                  f"{CONTROL_COUNT} control and {DATA_COUNT} data lines by shuf "
-                 f"--random-source=<(yes draw1.CLASS) over all units"]
+                 f"--random-source=<(yes {source}1.CLASS) over all units"]
         draw = 1
     else:
-        rows, notes = read_table()
-        draw = 1 + max(int(re.match(r"d(\d+)", row["id"]).group(1)) for row in rows)
-        units = args.units.split() or [unit for unit, _ in UNITS]
+        rows, notes = read_table(table)
+        draw = 1 + max(int(re.match(rf"{block['id']}(\d+)m", row["id"]).group(1))
+                       for row in rows)
+        units = args.units.split() or [unit for unit, _ in block_units]
         taken = {(row["file"], row["old_text"]) for row in rows}
         picks = []
         for klass, total in (("control", args.add[0]), ("data", args.add[1])):
             rest = [item for unit in units for item in pool.get((unit, klass), [])
                     if (item["file"], item["old_text"]) not in taken]
-            picks += shuf(rest, total, f"draw{draw}.{klass}")
+            picks += shuf(rest, total, f"{source}{draw}.{klass}")
         notes.append(f"# Draw {draw}: {args.add[0]} control and {args.add[1]} data lines of "
-                     f"{' '.join(units)} by shuf --random-source=<(yes draw{draw}.CLASS)")
+                     f"{' '.join(units)} by shuf --random-source=<(yes {source}{draw}.CLASS)")
 
-    order = {unit: index for index, (unit, _) in enumerate(UNITS)}
+    order = {unit: index for index, (unit, _) in enumerate(block_units)}
     picks.sort(key=lambda p: (order[p["unit"]], p["file"], p["line"]))
     for index, pick in enumerate(picks, start=1):
-        pick.update(id=f"d{draw}m{index:02d}", build="default", test="to choose", seed="1",
-                    result="not run")
+        pick.update(id=f"{block['id']}{draw}m{index:02d}", build="default", test="to choose",
+                    seed="1", result="not run")
         rows.append(pick)
-    write_table(rows, notes)
-    print(f"draw {draw}: {len(picks)} rows written to {os.path.relpath(TABLE, ROOT)}")
+    if args.dry_run:
+        for row in rows:
+            print("\t".join(str(row[c]) for c in COLUMNS))
+        return 0
+    write_table(rows, notes, table)
+    print(f"draw {draw}: {len(picks)} rows written to {os.path.relpath(table, ROOT)}")
     return 0
 
 

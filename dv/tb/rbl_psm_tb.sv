@@ -647,6 +647,7 @@ module rbl_psm_tb
   `include "rbl_psm_monitors_sleep.svh"
   `include "rbl_psm_monitors_grant.svh"
   `include "rbl_psm_monitors_pairs.svh"
+  `include "rbl_psm_monitors_meet.svh"
 
   // ------------------------------------------------------------------------
   // Tests and the sequences they share
@@ -853,6 +854,7 @@ module rbl_psm_tb
     `include "rbl_psm_tests_sleep.svh"
     `include "rbl_psm_tests_grant.svh"
     `include "rbl_psm_tests_pairs.svh"
+    `include "rbl_psm_tests_meet.svh"
     `include "rbl_psm_tests_wander.svh"
   endclass
 
@@ -881,6 +883,7 @@ module rbl_psm_tb
     if (!known) tests.run_sleep_test(test_name, known);
     if (!known) tests.run_grant_test(test_name, known);
     if (!known) tests.run_pairs_test(test_name, known);
+    if (!known) tests.run_meet_test(test_name, known);
     if (!known) tests.run_wander_test(test_name, known);
     if (!known) tb_fail("unknown test");
     tb_pass();
