@@ -5,9 +5,19 @@
 MUTANT_UNITS ?= engine wake_detect sequencer negotiation timebase_core timebase_main timebase \
 	estimator grant_sched regs
 
+# The same for the allocation engine's table, run after the controller's
+DBA_MUTANT_UNITS ?= frame tables report pass layout map_out onu regs
+
 .PHONY: mutants
 
 mutants:
-	@SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
+	@status=0; \
+	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/mutants/run_mutants.py --units '$(MUTANT_UNITS)' --jobs $(JOBS) \
-	  --out $(OUT)/mutants --clean-logs $(OUT)/test-$(SIM) $(MUTANT_ARGS)
+	  --out $(OUT)/mutants --clean-logs $(OUT)/test-$(SIM) $(MUTANT_ARGS) || status=1; \
+	$(if $(strip $(DBA_MUTANT_UNITS)),echo "allocation engine"; \
+	SIM_COMPILE='$(DBA_SIM_COMPILE)' SIM_RUN='$(DBA_SIM_RUN)' \
+	  python3 dv/mutants/run_mutants.py --block dba --table dv/mutants/dba_mutants.tsv \
+	  --units '$(DBA_MUTANT_UNITS)' --jobs $(JOBS) --out $(OUT)/mutants/dba \
+	  --clean-logs $(OUT)/test-dba-$(SIM) $(DBA_MUTANT_ARGS) || status=1;) \
+	exit $$status

@@ -26,10 +26,27 @@ _spec.loader.exec_module(run_regress)
 FAILURE = re.compile(r"^RESULT FAIL|%Error|^ERROR|Assertion failed|\$fatal|FATAL", re.M)
 
 
+def declared_params(bench):
+    """Parameter names a bench declares, so a unit bench gets only those."""
+    path = os.path.join(ROOT, "dv", "tb", f"{bench}.sv")
+    if not os.path.exists(path):
+        return set()
+    return set(re.findall(r"parameter\s+(?:int\s+|logic\s*(?:\[[^]]*\]\s*)?)?(\w+)\s*=",
+                          open(path).read()))
+
+
+def select_block(name):
+    """Benches, top bench and builds of one block, as the regression runner takes them."""
+    block = run_regress.BLOCKS[name]
+    run_regress.BENCHES, run_regress.TOP_BENCH = block["benches"], block["top"]
+    run_regress.BUILD_PARAMS, run_regress.UNIT_PARAMS = block["builds"], block["unit_params"]
+
+
 def params_of(bench, build):
     wanted = run_regress.BUILD_PARAMS[build].items()
     if bench != run_regress.TOP_BENCH:
-        wanted = [(k, v) for k, v in wanted if k == "FRAC_WIDTH"]
+        declared = declared_params(bench)
+        wanted = [(k, v) for k, v in wanted if k in run_regress.UNIT_PARAMS and k in declared]
     return " ".join(f"-G{k}={v}" for k, v in wanted)
 
 
@@ -162,7 +179,8 @@ def build_and_run(work, build, test, seed, timeout, compile_cmd, run_cmd):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default=draw_mutants.TABLE)
+    parser.add_argument("--block", choices=sorted(run_regress.BLOCKS), default="psm")
+    parser.add_argument("--table", default="", help="the block's own table by default")
     parser.add_argument("--units", default="", help="run only the rows of these units")
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
@@ -191,6 +209,9 @@ def main():
     if not compile_cmd or not run_cmd:
         print("SIM_COMPILE and SIM_RUN must be set, as make passes them")
         return 2
+    select_block(args.block)
+    if not args.table:
+        args.table = draw_mutants.BLOCKS[args.block]["table"]
     started = time.time()
     rows, notes = draw_mutants.read_table(args.table)
     units = set(args.units.split())
