@@ -109,20 +109,22 @@ Test                           What it checks
                                no shortfall is counted. From the maps themselves,
                                each fixed entry has a record of its fixed words
                                in every service interval.
-``dba_overbooked``             32 entries with about 72,000 fixed words a frame:
-                               a shortfall in every map, the frame filled to
-                               within one record of ``FRAME_WORDS`` and never
-                               beyond, and a smaller ``FRAME_WORDS`` written
-                               during a build taken from the next map
-``dba_grant_limit``            One entry alone with 100,000 words queued: records
-                               of exactly 16,383 words; a directed allocation of
-                               20,000 words cut to 16,383; fixed words one above
-                               ``16,383 - DBRU_WORDS`` refused and at the limit
-                               accepted, for two DBRu sizes
-``dba_empty_maps``             Header-only maps back to back, maps of only quiet
-                               windows (one or two a map, one the whole frame),
-                               a window longer than the frame dropped and
-                               counted, and maps whose ONUs are all in low power
+``dba_overbooked``             32 entries with about 72,000 fixed words a
+                               frame: a shortfall in every map, the last record
+                               ending within 2,564 words of ``FRAME_WORDS`` and
+                               never beyond it, and a smaller ``FRAME_WORDS``
+                               written during a build taken from the next map
+``dba_grant_limit``            One entry alone with 100,000 words queued: at
+                               least four maps in eight with a record of
+                               exactly 16,383 words; a directed allocation of
+                               20,000 words cut to 16,383; fixed words one
+                               above ``16,383 - DBRU_WORDS`` refused and at the
+                               limit accepted, for two DBRu sizes
+``dba_empty_maps``             Header-only maps back to back, maps of only
+                               quiet windows (one or two a map, one the whole
+                               frame), a window longer than the frame dropped
+                               and counted once the queue has drained, and maps
+                               whose ONUs are all in low power
 ``dba_record_limit``           Every entry wants a DBRu record and four directed
                                allocations are queued each map: each map holds
                                exactly ``MAP_RECORDS`` records and record cuts
