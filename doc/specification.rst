@@ -428,8 +428,9 @@ Estimator
 ~~~~~~~~~
 
 The estimator predicts the stamp of the next tick by adding the ratio to the
-last prediction at each tick. At each frame strobe while in sync it takes the
-phase error e of the latest tick, the stamp minus its prediction, in cycles.
+last prediction at each tick. After a reset the prediction starts at the stamp
+of the first tick. At each frame strobe while in sync it takes the phase error
+e of the latest tick, the stamp minus its prediction, in cycles.
 
 * When ``|e|`` exceeds ``EST_OUTLIER.THRESH`` (default 64 cycles) the sample is
   rejected and counted. ``EST_OUTLIER.RUN`` rejections in a row re-initialize the
@@ -439,18 +440,28 @@ phase error e of the latest tick, the stamp minus its prediction, in cycles.
   unsigned 0.16 fractions (default 1/4 and 1/256). The multiplies are serial
   and finish within the frame.
 
-At the first in-sync frame strobe after a receiver-off interval or a loss of
-sync, the estimator measures e, then reloads the prediction from the latest
-stamp with nothing counted. After a receiver-off interval it also corrects the
-ratio, so that wander accumulated over many sleeps is removed. The correction
-is the interval error divided by the ticks N since the last in-sync strobe the
-estimator took. The interval error is e less the local time between those two
-strobes, reduced modulo 77,760 into the range -38,880 to +38,880. Because
-whole frames lie between two in-sync strobes, the main clock's drift while the
-receiver was off drops out, and only the error of the ratio remains. Both
-divisions are serial. No correction is made when no strobe was taken since
-reset, a freeze or a load, when N is 0 or saturated, or when the correction
-exceeds ``EST_OUTLIER.THRESH`` cycles per tick.
+The first in-sync frame strobe the estimator takes after a reset, a
+receiver-off interval, a loss of sync, a timebase fault or a ratio load is a
+reload. The estimator measures e, then reloads the prediction from the latest
+stamp with nothing counted, and the next in-sync strobe is an ordinary update.
+After a reset, with no ratio loaded, both strobes see the error of the reset
+ratio (18,984.375) alone. Each e is S1 - (S0 + n x 18,984.375), rounded half
+up, where S1 is the stamp of the latest tick, S0 is the stamp of the first
+tick for the reload and the stamp the reload used for the update, and n is the
+number of ticks from S0 to S1. At ±150 ppm the reset ratio is off by about
+2.85 cycles per tick, so the update sees about 12 cycles over a frame, well
+inside the outlier threshold, and no outlier is counted after a start.
+
+After a receiver-off interval the reload also corrects the ratio, so that
+wander accumulated over many sleeps is removed. The correction is the interval
+error divided by the ticks N since the last in-sync strobe the estimator took.
+The interval error is e less the local time between those two strobes, reduced
+modulo 77,760 into the range -38,880 to +38,880. Because whole frames lie
+between two in-sync strobes, the main clock's drift while the receiver was off
+drops out, and only the error of the ratio remains. Both divisions are serial.
+No correction is made when no strobe was taken since reset, a freeze or a load,
+when N is 0 or saturated, or when the correction exceeds
+``EST_OUTLIER.THRESH`` cycles per tick.
 
 The estimator's cycle-level rules are these. It takes its frame strobe from
 ``i_frame_sync`` registered once, one cycle after the port, and the cycle

@@ -173,6 +173,7 @@ module rbl_psm_estimator
   logic take;
   logic tick_now;
   logic [TIME_W-1:0] tick_stamp_now;
+  logic first_tick;
   logic issue_tick;
   logic issue_seq;
   logic tick_commit;
@@ -224,6 +225,11 @@ module rbl_psm_estimator
   assign tick_sum = {1'b0, pred_frac_r} + {1'b0, ratio_r[FRAC_WIDTH-1:0]};
   assign seq_sum = {1'b0, pred_frac_r} + {1'b0, seq_op_low_r} + (FRAC_WIDTH + 1)'(seq_op_carry_r);
 
+  // The first tick after reset starts the prediction at its own stamp rather
+  // than one ratio past the reset value. The prediction is still zero then, so
+  // the stamp goes in as the upper addend.
+  assign first_tick = !stamp_valid_r;
+
   // A correction in flight is dropped by an abort, a tick never is
   assign pipe_seq = pipe_busy_r && !pipe_tick_r;
   assign tick_commit = pipe_busy_r && pipe_tick_r;
@@ -270,8 +276,16 @@ module rbl_psm_estimator
       tick_hold_r <= tick_stamp_now;
     end
     if (issue_tick || issue_seq) begin
-      {pipe_carry_r, pipe_low_r} <= tick_now ? tick_sum : seq_sum;
-      pipe_high_op_r <= tick_now ? TIME_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]) : seq_op_high_r;
+      if (!tick_now) begin
+        {pipe_carry_r, pipe_low_r} <= seq_sum;
+        pipe_high_op_r <= seq_op_high_r;
+      end else if (first_tick) begin
+        {pipe_carry_r, pipe_low_r} <= '0;
+        pipe_high_op_r <= tick_stamp_now;
+      end else begin
+        {pipe_carry_r, pipe_low_r} <= tick_sum;
+        pipe_high_op_r <= TIME_W'(ratio_r[RATIO_W-1:FRAC_WIDTH]);
+      end
       pipe_stamp_r <= tick_stamp_now;
     end
   end
@@ -714,6 +728,10 @@ module rbl_psm_estimator
   // A re-initialization is also a rejected sample
   a_reinit_outlier :
   assert property (o_ev_reinit |-> o_ev_outlier);
+
+  // The first tick after reset sets the prediction to its stamp
+  a_first_tick_stamp :
+  assert property (tick_commit && !stamp_valid_r |=> pred_int_r == stamp_r && pred_frac_r == '0);
 
   // Every tick reaches the prediction within three cycles
   a_tick_applied :

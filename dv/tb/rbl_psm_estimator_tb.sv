@@ -24,6 +24,8 @@ module rbl_psm_estimator_tb
   localparam int TICKS_200MS = 6554;
   localparam real SLEEP_200MS_PS = 200.0e9;
   localparam int CDR_LOCK_CYCLES = 4 * 12_442;
+  localparam real RESET_RATIO = 18_984.375;
+  localparam real RATIO_BUDGET_PPM = 2.0;
 
   // Clock and the estimator
   logic                      clk = 1'b0;
@@ -190,6 +192,104 @@ module rbl_psm_estimator_tb
         last_ratio_change = vcycle;
       end
       last_ratio <= ratio;
+    end
+  end
+
+  // Expected error at the first two strobes taken after a reset or a wake,
+  // from the drift model's stamps and the Estimator section's rules: after a
+  // reset the prediction starts at the stamp of the first tick and runs on
+  // the reset ratio, the first strobe taken reloads it from the latest stamp,
+  // and a tick less than 2 cycles before a strobe counts as after it. After a
+  // wake the ratio is the estimator's own, so the second error is held to the
+  // true ratio within the settling budget.
+  typedef struct {
+    bit     valid;
+    longint arrival;
+    longint stamp;
+    longint index;
+  } tick_seen_t;
+
+  tick_seen_t last_seen;
+  tick_seen_t prev_seen;
+  tick_seen_t ref_seen;
+  longint     ticks_seen = 0;
+  int         takes_since_restart = 0;
+  bit         restart_by_reset = 1'b1;
+  bit         check_errors = 1'b0;
+  int         error_checks = 0;
+  longint     check_cycle = -1;
+  longint     check_expected;
+  real        check_margin;
+  string      check_what;
+
+  function automatic longint round_half_up(input real value);
+    return longint'($floor(value + 0.5));
+  endfunction
+
+  task automatic schedule_error_check(input tick_seen_t latest, input real ratio, input real margin,
+                                      input string what);
+    real exact;
+    exact = real'(latest.stamp - ref_seen.stamp) - real'(latest.index - ref_seen.index) * ratio;
+    check_expected = round_half_up(exact);
+    check_margin = margin;
+    check_what = what;
+    // EST_ERR shows the error 2 cycles after the strobe
+    check_cycle = vcycle + 4;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      last_seen.valid = 1'b0;
+      prev_seen.valid = 1'b0;
+      ref_seen.valid = 1'b0;
+      takes_since_restart = 0;
+      restart_by_reset = 1'b1;
+      check_cycle = -1;
+    end else begin
+      if (check_errors && vcycle == check_cycle) begin
+        error_checks++;
+        $display("estimator error %0d %s, expected %0d within %.1f", $signed(err), check_what,
+                 check_expected, check_margin);
+        if (abs_real(real'($signed(err)) - real'(check_expected)) > check_margin)
+          fail($sformatf(
+               "estimator error %0d %s, expected %0d within %.1f",
+               $signed(
+                   err
+               ),
+               check_what,
+               check_expected,
+               check_margin
+               ));
+      end
+      if (rx_off || !rx_sync || freeze || ratio_load) begin
+        takes_since_restart = 0;
+        if (rx_off) restart_by_reset = 1'b0;
+      end else if (frame_sync) begin
+        tick_seen_t latest;
+        latest = (last_seen.valid && last_seen.arrival <= vcycle - 2) ? last_seen : prev_seen;
+        if (latest.valid) begin
+          takes_since_restart++;
+          if (takes_since_restart == 1) begin
+            if (restart_by_reset)
+              schedule_error_check(latest, RESET_RATIO, 0.0, "at the first strobe after a reset");
+            ref_seen = latest;
+          end else if (takes_since_restart == 2) begin
+            if (restart_by_reset)
+              schedule_error_check(latest, RESET_RATIO, 0.0, "at the second strobe after a reset");
+            else
+              schedule_error_check(latest, rbl_drift_true_ratio(true_now()),
+                                   real'(latest.index - ref_seen.index) * NOMINAL_RATIO * RATIO_BUDGET_PPM * 1.0e-6
+                  + 2.0,
+                                   "at the second strobe after a wake");
+          end
+        end
+      end
+      if (tick_valid) begin
+        prev_seen = last_seen;
+        ticks_seen++;
+        last_seen = '{1'b1, vcycle, vcycle + stamp_offset, ticks_seen};
+        if (!ref_seen.valid) ref_seen = last_seen;
+      end
     end
   end
 
@@ -608,6 +708,40 @@ module rbl_psm_estimator_tb
     if (outliers != 0) fail($sformatf("%0d outliers counted over the sleeps", outliers));
   endtask
 
+  // No outlier after a start, a reset or a wake, with the error of the first
+  // two strobes checked against the expected one
+  task automatic check_restart(input string when, input int checks);
+    int outliers_before = outliers;
+    int reinits_before = reinits;
+    int checks_before = error_checks;
+    wait_strobes(16);
+    cycles(SERIAL_WINDOW);
+    $display("METRIC %s outliers_%s %0d", test_name, when, outliers - outliers_before);
+    if (outliers != outliers_before)
+      fail($sformatf("%0d outliers counted in 16 frames %s", outliers - outliers_before, when));
+    if (reinits != reinits_before)
+      fail($sformatf("%0d re-initializations in 16 frames %s", reinits - reinits_before, when));
+    if (error_checks - checks_before != checks)
+      fail($sformatf(
+           "%0d errors checked %s, expected %0d", error_checks - checks_before, when, checks));
+  endtask
+
+  task automatic test_restart(input real ppm);
+    check_errors = 1'b1;
+    set_osc(ppm, 0.0);
+    check_restart("after_start", 2);
+    cycles(rng.range(1, 70000));
+    rst_n = 1'b0;
+    cycles(rng.range(1, 8));
+    rst_n = 1'b1;
+    check_restart("after_reset", 2);
+    wait_lock(int'(RST_LOCK_RUN) + 24, "after the reset");
+    wait_before_strobe();
+    cycles(SERIAL_WINDOW / 2);
+    receiver_off(SLEEP_200MS_PS, rng.uniform(-100.0, 100.0), CDR_LOCK_CYCLES);
+    check_restart("after_wake", 1);
+  endtask
+
   // Run
   initial begin
     bit known;
@@ -668,6 +802,8 @@ module rbl_psm_estimator_tb
       "unit_estimator_load_after_reset": test_load_after_reset();
       "unit_estimator_wander_sleeps": test_wander_sleeps(0.0);
       "unit_estimator_wander_main_error": test_wander_sleeps(100.0);
+      "unit_estimator_restart_pos": test_restart(150.0);
+      "unit_estimator_restart_neg": test_restart(-150.0);
       default: known = 1'b0;
     endcase
     $display("METRIC %s simulated_cycles %0d", test_name, vcycle);
