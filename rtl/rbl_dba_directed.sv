@@ -294,6 +294,71 @@ module rbl_dba_directed
   a_zero_when_idle :
   assert property (!o_rec_wr_en |-> o_rec_wr_addr == '0 && o_rec_wr_data == '0)
   else $error("record write request without enable");
+
+  // Order. A copy of every request taken goes into a queue of our own. Each
+  // request that leaves is the oldest one in it, leaves exactly once, was
+  // queued before its step began, and, when placed as an allocation, writes
+  // one record with its own fields.
+  directed_t shadow_r[DIRECTED_DEPTH+1];
+  int unsigned shadow_head_r;
+  int unsigned shadow_tail_r;
+  int unsigned shadow_count_r;
+  int unsigned eligible_r;
+  logic left;
+  logic left_quiet;
+  logic [GRANT_W-1:0] left_size;
+
+  assign left = o_placed || o_dropped;
+  assign left_quiet = shadow_r[shadow_head_r].kind == DIRECTED_QUIET;
+  assign left_size = shadow_r[shadow_head_r].words > SIZE_MAX ? GRANT_W'(GRANT_MAX)
+      : shadow_r[shadow_head_r].words[GRANT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_head_r <= 0;
+      shadow_tail_r <= 0;
+      shadow_count_r <= 0;
+      eligible_r <= 0;
+    end else begin
+      if (push) begin
+        shadow_r[shadow_tail_r] <= i_directed;
+        shadow_tail_r <= (shadow_tail_r + 1) % (DIRECTED_DEPTH + 1);
+      end
+      if (left) begin
+        shadow_head_r <= (shadow_head_r + 1) % (DIRECTED_DEPTH + 1);
+      end
+      shadow_count_r <= shadow_count_r + 32'(push) - 32'(left);
+      if (i_build_start) begin
+        eligible_r <= shadow_count_r - 32'(left);
+      end else if (left) begin
+        eligible_r <= eligible_r - 1;
+      end
+    end
+  end
+
+  a_leaves_in_order :
+  assert property (left |-> shadow_count_r != 0 && head_req_r == shadow_r[shadow_head_r])
+  else $error("directed request left out of order");
+
+  a_leaves_queued_before_step :
+  assert property (left |-> eligible_r != 0 && step_r != STEP_IDLE)
+  else $error("directed request taken that was queued after its build start");
+
+  a_record_of_placed :
+  assert property (o_rec_wr_en == (o_placed && !left_quiet))
+  else $error("record write without a placed allocation");
+
+  a_record_fields :
+  assert property (o_rec_wr_en |-> o_rec_wr_data.alloc_id == shadow_r[shadow_head_r].alloc_id
+      && o_rec_wr_data.size == left_size && o_rec_wr_data.dbru == shadow_r[shadow_head_r].dbru
+      && o_rec_wr_data.ploamu == shadow_r[shadow_head_r].ploamu
+      && o_rec_wr_data.fwi == shadow_r[shadow_head_r].fwi
+      && o_rec_wr_data.profile == shadow_r[shadow_head_r].profile)
+  else $error("directed record differs from its request");
+
+  a_held :
+  assert property (shadow_count_r == 32'(count_r) + 32'(left))
+  else $error("directed requests taken differ from requests left plus queued");
 `endif
 
 endmodule

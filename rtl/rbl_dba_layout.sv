@@ -544,6 +544,93 @@ module rbl_dba_layout
   assert property (i_layout_start |-> !walking_r && !valid1_r && !valid2_r && !valid3_r
       && !valid4_r && !valid5_r && !valid6_r)
   else $error("layout start during a walk");
+
+  // Map order. Every record written into the build's buffer, directed ones
+  // first, starts at or after the end of the one before it and ends within
+  // the frame. Zero-size records may share a start with the next one.
+  logic [31:0] map_start_r;
+  logic [31:0] map_end_r;
+  logic [31:0] map_written_r;
+  logic [31:0] write_start;
+  logic [31:0] write_end;
+
+  assign write_start = 32'(o_buf_wr_data.start);
+  assign write_end   = 32'(o_buf_wr_data.start) + 32'(o_buf_wr_data.size);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_build_start) begin
+      map_start_r <= '0;
+      map_end_r <= '0;
+      map_written_r <= '0;
+    end else if (o_buf_wr_en) begin
+      map_start_r <= write_start;
+      map_end_r <= write_end;
+      map_written_r <= map_written_r + 1'b1;
+    end
+  end
+
+  a_map_in_frame :
+  assert property (o_buf_wr_en |-> write_end <= 32'(i_build_cfg.frame_words))
+  else $error("record ends at word %0d, past the frame", write_end);
+
+  a_map_start_order :
+  assert property (o_buf_wr_en |-> write_start >= map_start_r && write_start >= map_end_r)
+  else
+    $error(
+        "record starts at word %0d, before the end of the one before (%0d)", write_start, map_end_r
+    );
+
+  a_map_address :
+  assert property (o_buf_wr_en |-> 32'(o_buf_wr_addr) == map_written_r)
+  else $error("record written out of buffer order");
+
+  a_map_count :
+  assert property (o_publish |-> 32'(o_publish_count) == map_written_r)
+  else $error("published record count differs from the records written");
+
+  // Output contract of the passes, as the walk reads it. The records cost at
+  // most the capacity the directed step left, with one burst lead per ONU,
+  // each size fits 14 bits, and there are no more of them than the records
+  // left. The map order proof assumes exactly this.
+  logic [NUM_ONU-1:0] contract_charged_r;
+  logic [31:0] contract_spent_r;
+  logic [31:0] contract_made_r;
+  logic contract_record;
+  logic contract_lead;
+  logic [31:0] contract_size;
+  logic [31:0] contract_cost;
+
+  assign contract_record = valid2_r && enable2_r && i_onu_state.enabled && state2_r.has_record;
+  assign contract_lead = !contract_charged_r[onu2_r];
+  assign contract_size = 32'(state2_r.payload)
+      + (state2_r.dbru_due ? 32'(i_build_cfg.dbru_words) : '0);
+  assign contract_cost = contract_size
+      + (contract_lead ? 32'(i_build_cfg.overhead[i_onu_state.profile])
+      + (i_onu_state.ploamu ? 32'(i_build_cfg.ploamu_words) : '0) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_layout_start) begin
+      contract_charged_r <= '0;
+      contract_spent_r <= '0;
+      contract_made_r <= '0;
+    end else if (contract_record) begin
+      contract_charged_r[onu2_r] <= 1'b1;
+      contract_spent_r <= contract_spent_r + contract_cost;
+      contract_made_r <= contract_made_r + 1'b1;
+    end
+  end
+
+  a_pass_size :
+  assert property (contract_record |-> contract_size <= GRANT_MAX)
+  else $error("entry %0d has a record of %0d words", entry2_r, contract_size);
+
+  a_pass_capacity :
+  assert property (contract_record |-> contract_spent_r + contract_cost <= 32'(o_free_init))
+  else $error("records of the passes cost more than the %0d words left", o_free_init);
+
+  a_pass_records :
+  assert property (contract_record |-> contract_made_r + 32'(o_records_init) < MAP_RECORDS)
+  else $error("passes made more records than the map holds");
 `endif
 
 endmodule

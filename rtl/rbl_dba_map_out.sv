@@ -251,6 +251,55 @@ module rbl_dba_map_out
 
   assert property (stage_valid_r |-> 32'(fill_r) - 32'(pop) < QUEUE_DEPTH)
   else $error("beat pushed into a full queue");
+
+  // Maps being read, from their publish to the transfer of their last beat,
+  // kept apart from the unit's own flags. The framer reads them in publish
+  // order, so the oldest unread map owns the next last beat.
+  logic [1:0] reading_r;
+  logic [1:0] read_order_r;
+  logic [1:0] unread_r;
+  logic map_end;
+
+  assign map_end = o_map_valid && i_map_ready && o_map_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reading_r <= '0;
+      read_order_r <= '0;
+      unread_r <= '0;
+    end else begin
+      if (map_end) begin
+        reading_r[read_order_r[0]] <= 1'b0;
+        read_order_r[0] <= read_order_r[1];
+      end
+      if (i_publish) begin
+        reading_r[i_publish_buffer] <= 1'b1;
+        if (unread_r == 2'd0 || (unread_r == 2'd1 && map_end)) begin
+          read_order_r[0] <= i_publish_buffer;
+        end else begin
+          read_order_r[1] <= i_publish_buffer;
+        end
+      end
+      unread_r <= unread_r + 2'(i_publish) - 2'(map_end);
+    end
+  end
+
+  a_no_write_while_read :
+  assert property (i_buf_wr_en |-> !reading_r[i_buf_wr_buffer])
+  else $error("write into buffer %0d while its map is read", i_buf_wr_buffer);
+
+  a_no_read_write_meeting :
+  assert property (!(g_buffer[0].write && g_buffer[0].read) && !(g_buffer[1].write
+      && g_buffer[1].read))
+  else $error("buffer read and written in one cycle");
+
+  a_read_published :
+  assert property (issue && !issue_header |-> reading_r[stream_buffer_r])
+  else $error("read from buffer %0d, which holds no published map", stream_buffer_r);
+
+  a_last_beat_owned :
+  assert property (map_end |-> unread_r != 2'd0)
+  else $error("last beat with no published map");
 `endif
 
 endmodule

@@ -321,6 +321,40 @@ module rbl_dba_report
       i_report_occupancy
   ))
   else $error("report changed before it was taken");
+
+  // Order. A copy of every report taken goes into a queue of our own, and each
+  // report that ends must be the oldest one in it.
+  localparam int SHADOW_DEPTH = FIFO_DEPTH + 4;
+
+  queued_t shadow_r[SHADOW_DEPTH];
+  int unsigned shadow_head_r;
+  int unsigned shadow_tail_r;
+  queued_t shadow_front;
+
+  assign shadow_front = shadow_r[shadow_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_head_r <= 0;
+      shadow_tail_r <= 0;
+    end else begin
+      if (push) begin
+        shadow_r[shadow_tail_r] <= queued_in;
+        shadow_tail_r <= (shadow_tail_r + 1) % SHADOW_DEPTH;
+      end
+      if (write_valid_r) begin
+        shadow_head_r <= (shadow_head_r + 1) % SHADOW_DEPTH;
+      end
+    end
+  end
+
+  a_order :
+  assert property (write_valid_r |-> shadow_head_r != shadow_tail_r && write_r == shadow_front)
+  else $error("report for entry %0d ended out of order", write_r.entry);
+
+  a_window_stale :
+  assert property (write_valid_r && !write_r.in_window |-> !apply)
+  else $error("report outside the window applied");
 `endif
 
 endmodule
