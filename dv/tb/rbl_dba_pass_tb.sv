@@ -6,9 +6,10 @@
 // data on the read outputs in every other cycle. Before each build we copy
 // the tables into a plain sequential model of pass 1 and the surplus
 // classes, written from the specification, and after the build we compare
-// every state and report entry and the event counts. Between builds we stand
-// in for layout (G grows by the payload, per-map fields clear) and change
-// configs, reports, ONU states and build values at random.
+// every state and report entry, the event counts and the number of surplus
+// passes, seen as config reads (one per entry and pass). Between builds we
+// stand in for layout (G grows by the payload, per-map fields clear) and
+// change configs, reports, ONU states and build values at random.
 module rbl_dba_pass_tb
   import rbl_dba_pkg::*;
 #(
@@ -181,9 +182,11 @@ module rbl_dba_pass_tb
   report_t m_rep                [NUM_ALLOC];
   int      m_shortfalls;
   int      m_cuts;
+  int      m_surplus_passes;
 
   // What the model saw, so a test can show it reached its cases
   int      seen_fill_passes;
+  int      seen_fills_ruled_out;
   int      seen_share_passes;
   int      seen_surplus_records;
   int      seen_surplus_grants;
@@ -255,6 +258,7 @@ module rbl_dba_pass_tb
 
     m_shortfalls = 0;
     m_cuts = 0;
+    m_surplus_passes = 0;
     foreach (onu_seen[u]) begin
       onu_seen[u]   = 0;
       onu_record[u] = 0;
@@ -387,6 +391,7 @@ module rbl_dba_pass_tb
     // Surplus, one class after the other
     for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
       longint share;
+      bit demand_met = 0;
       if (weight_sum[cls-1] == 0) continue;
       share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
       if (reserve[cls-1] > 0) seen_reserved_shares++;
@@ -394,11 +399,15 @@ module rbl_dba_pass_tb
         if (fill) begin
           bit any = 0;
           for (int e = 0; e < NUM_ALLOC; e++) any |= m_eligible(e, cls);
-          if (!(free > 0 && any)) break;
+          if (!(free > 0 && any)) begin
+            if (free > 0 && demand_met) seen_fills_ruled_out++;
+            break;
+          end
           seen_fill_passes++;
         end else begin
           seen_share_passes++;
         end
+        m_surplus_passes++;
         for (int k = 0; k < NUM_ALLOC; k++) begin
           int e = (rot + k) % NUM_ALLOC;
           config_t c = m_cfg[e];
@@ -429,6 +438,8 @@ module rbl_dba_pass_tb
             g = 0;
           end
           if (g > 0) begin
+            // Demand met with credit to spare leaves the entry out of the fill
+            if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
             seen_surplus_grants++;
             s.payload = GRANT_W'(s.payload + g);
             free -= fixed_cost + g;
@@ -614,6 +625,23 @@ module rbl_dba_pass_tb
     if (chance(30)) random_build_cfg();
   endfunction
 
+  // The non-assured class reports small queues only, so its share pass can
+  // meet every demand and leave words over. Its fill pass must then be
+  // skipped. It is the first class served, so it sees the most free words.
+  function automatic void light_class();
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      if (cfg_mem[e].surplus_class == CLASS_NA) begin
+        if (!cfg_mem[e].reporting) begin
+          cfg_mem[e].reporting = 1'b1;
+          new_mem[e] = 1'b1;
+        end
+        rep_mem[e].valid = 1'b1;
+        rep_mem[e].occupancy = OCC_W'(pick(1, 38400 / NUM_ALLOC));
+        rep_mem[e].grant_ref = state_mem[e].grant_count;
+      end
+    end
+  endfunction
+
   // ------------------------------------------------------------------------
   // One build
 
@@ -630,6 +658,22 @@ module rbl_dba_pass_tb
     end else if (counting) begin
       if (shortfall) shortfall_seen <= shortfall_seen + 1;
       if (record_cut) cut_seen <= cut_seen + 1;
+    end
+  end
+
+  // Config reads from the surplus start to its done pulse
+  int surplus_reads;
+  bit in_surplus;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_surplus <= 1'b0;
+      surplus_reads <= 0;
+    end else begin
+      if (surplus_start) in_surplus <= 1'b1;
+      else if (surplus_done) in_surplus <= 1'b0;
+      if (surplus_start) surplus_reads <= int'(cfg_rd_en);
+      else if (in_surplus && cfg_rd_en) surplus_reads <= surplus_reads + 1;
     end
   end
 
@@ -730,6 +774,15 @@ module rbl_dba_pass_tb
       tb_fail($sformatf(
               "build %0d record cuts %0d, model %0d", build_number, cut_seen - cut_base, m_cuts));
     end
+    if (surplus_reads != NUM_ALLOC * m_surplus_passes) begin
+      tb_fail($sformatf(
+              "build %0d surplus read %0d configs, model %0d passes of %0d entries",
+              build_number,
+              surplus_reads,
+              m_surplus_passes,
+              NUM_ALLOC
+              ));
+    end
     seen_shortfalls += m_shortfalls;
     seen_cuts += m_cuts;
 
@@ -786,6 +839,7 @@ module rbl_dba_pass_tb
       if (abort) aborts++;
       stand_in_layout();
       change_between_builds();
+      if (mix == MIX_RANDOM && chance(30)) light_class();
       build_number++;
     end
 
@@ -796,6 +850,7 @@ module rbl_dba_pass_tb
     metric("pass_cycles_worst", $sformatf("%0d", build_cycles_worst));
     metric("share_passes", $sformatf("%0d", seen_share_passes));
     metric("fill_passes", $sformatf("%0d", seen_fill_passes));
+    metric("fills_ruled_out", $sformatf("%0d", seen_fills_ruled_out));
     metric("surplus_grants", $sformatf("%0d", seen_surplus_grants));
     metric("surplus_records", $sformatf("%0d", seen_surplus_records));
     metric("report_clears", $sformatf("%0d", seen_report_clears));
@@ -814,6 +869,13 @@ module rbl_dba_pass_tb
     if (mix == MIX_RECORDS && seen_records_full == 0) tb_fail("record limit never reached");
     if ((mix == MIX_SATURATE || mix == MIX_BUDGET) && seen_fill_passes == 0)
       tb_fail("no fill pass");
+
+    // With more entries than records, pass 1 mostly fills the map and the
+    // record limit keeps the light class eligible, so only the smaller
+    // builds must see it skip its fill pass.
+    if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen_fills_ruled_out == 0) begin
+      tb_fail("no fill pass ruled out by met demand");
+    end
     if (mix == MIX_BUDGET && surplus_cycles_worst < 20 * NUM_ALLOC) begin
       tb_fail($sformatf("budget test ran only %0d surplus cycles", surplus_cycles_worst));
     end
