@@ -6,6 +6,7 @@ OUT := build
 JOBS ?= $(shell nproc)
 include tools/tools.mk
 include formal/formal.mk
+include formal/dba.mk
 include dv/mutants/mutants.mk
 
 TB_C_SOURCES = $(wildcard dv/model/rbl_psm_*.c)
@@ -41,6 +42,9 @@ else
 endif
 
 .PHONY: all lint elab test coverage synth synth-dba
+
+# make formal runs both blocks' proofs
+formal: formal-dba
 
 all: lint elab test
 
