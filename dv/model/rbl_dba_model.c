@@ -273,6 +273,9 @@ typedef struct {
   int open_map;
   uint32_t pend_counter[NUM_COUNTERS];
   uint32_t pend_irq;
+  /* causes and counters that the open build raises, kept through clears */
+  uint32_t open_irq;
+  uint32_t open_counters;
 
   /* reports that may still wait in the FIFO */
   int reports_applied_open;
@@ -459,6 +462,8 @@ void rbl_dba_model_reset(void *handle) {
   m->open_map = -1;
   memset(m->pend_counter, 0, sizeof(m->pend_counter));
   m->pend_irq = 0;
+  m->open_irq = 0;
+  m->open_counters = 0;
   m->reports_applied_open = 0;
   m->reports_stale_open = 0;
   memset(m->report_open, 0, (size_t)m->num_alloc * sizeof(int));
@@ -634,6 +639,8 @@ static void close_build(model_t *m) {
   }
   m->irq_status |= m->pend_irq;
   m->pend_irq = 0;
+  m->open_irq = 0;
+  m->open_counters = 0;
   m->published = 1;
   m->last_seq = m->open_map & 0xFF;
   m->build_open = 0;
@@ -670,7 +677,7 @@ void rbl_dba_model_init_done(void *handle) {
 /* APB */
 
 static void write_counter(model_t *m, int counter, uint32_t mask) {
-  int in_flight = (m->build_open && m->pend_counter[counter] != 0) ||
+  int in_flight = (m->build_open && (m->open_counters & (1u << counter))) ||
                   (counter == CNT_REPORTS && m->reports_applied_open) ||
                   (counter == CNT_STALE && m->reports_stale_open);
   if (mask == 0) return;
@@ -689,7 +696,7 @@ static void clear_causes(model_t *m, uint32_t bits) {
     uint32_t bit = 1u << cause;
     int in_flight;
     if (!(bits & bit)) continue;
-    in_flight = (m->build_open && (m->pend_irq & bit)) ||
+    in_flight = (m->build_open && (m->open_irq & bit)) ||
                 (cause == IRQ_STALE && m->reports_stale_open) ||
                 (cause == IRQ_TABLE_ERROR && m->cmd_open && m->cmd_open_refused);
     m->irq_status &= ~bit;
@@ -1395,11 +1402,13 @@ static void build_map(model_t *m) {
   for (counter = 0; counter < NUM_COUNTERS; counter++) {
     m->pend_counter[counter] += b.events[counter];
     m->map_stat.events[counter] = b.events[counter];
+    if (b.events[counter]) m->open_counters |= 1u << counter;
   }
   m->pend_irq |= 1u << IRQ_MAP;
   if (b.events[CNT_SHORTFALL]) m->pend_irq |= 1u << IRQ_SHORTFALL;
   if (b.events[CNT_RECORD_CUT]) m->pend_irq |= 1u << IRQ_RECORD_CUT;
   if (b.events[CNT_ORDER_ERROR]) m->pend_irq |= 1u << IRQ_ORDER_ERROR;
+  m->open_irq = m->pend_irq;
 
   m->map_stat.number = b.number;
   m->map_stat.seq = b.number & 0xFF;
