@@ -154,8 +154,9 @@ task automatic meet_phase_err_relock(inout int switched);
   sleep_peek(ADDR_PHASE_ERR, after);
   changes = 0;
   foreach (values[i]) begin
-    meet_note(values[i] == earlier || values[i] == after, $sformatf("PHASE_ERR read %0d across the relock, before %0d, after %0d",
-                                                                   $signed(values[i]), $signed(earlier), $signed(after)));
+    meet_note(values[i] == earlier || values[i] == after,
+              $sformatf("PHASE_ERR read %0d across the relock, before %0d, after %0d", $signed(values[i]),
+                        $signed(earlier), $signed(after)));
     if (i > 0 && values[i] != values[i-1]) changes++;
   end
   meet_note(changes <= 1 && values[values.size()-1] == after, $sformatf("PHASE_ERR changed %0d times across the relock",
@@ -268,7 +269,8 @@ task automatic meet_timed_wake_mode(input int mode);
   $display("first interval: sleep edge at %0d, path %s", tick_edge, pair_path_text(4));
   latency = int'(pair_path[0].cycle - tick_edge);
   metric($sformatf("timed_wake_%s_cycles_from_edge", woken.name()), $sformatf("%0d", latency));
-  check(latency >= 3 && latency <= 8, $sformatf("%s %0d cycles after the first sleep-clock edge", woken.name(), latency));
+  check(latency >= 3 && latency <= 8,
+        $sformatf("%s %0d cycles after the first sleep-clock edge", woken.name(), latency));
 
   for (int cause = 0; cause < 2; cause++) begin
     for (int offset = -1; offset <= 1; offset++) begin
@@ -359,11 +361,12 @@ task automatic test_meet_timeout_flip();
     wait_cycles(decide + 200 - cyc);
     u_pmu.set_stuck(domain, 1'b0, 1'b0);
     clear_occ();
-    check(meet_rise_cycle[domain] == decide + offset + 1, $sformatf("%s: request rose %0d cycles after the timeout decision",
-                                                                what, meet_rise_cycle[domain] - decide));
+    check(meet_rise_cycle[domain] == decide + offset + 1,
+          $sformatf("%s: request rose %0d cycles after the timeout decision", what, meet_rise_cycle[domain] - decide));
     wait_cycles(20);
     pair_access_at(cyc + 5, 1'b0, ADDR_PWR_FAULT, 32'h0, data);
-    $display("%s: request rose at decision %+0d, PWR_FAULT 0x%02h", what, meet_rise_cycle[domain] - decide, data[7:0]);
+    $display("%s: request rose %0d cycles after the timeout decision, PWR_FAULT 0x%02h", what,
+             meet_rise_cycle[domain] - decide, data[7:0]);
     check(data[domain] == (offset >= 0), $sformatf("%s: PWR_FAULT bit %0d is %0b", what, domain, data[domain]));
     pair_access_at(cyc + 5, 1'b0, ADDR_COUNTER_BASE + 12'(4 * CNT_PWR_TIMEOUT), 32'h0, data);
     check(data == timeouts + (offset >= 0 ? 1 : 0), $sformatf("%s: %0d timeouts counted", what, data - timeouts));
@@ -584,7 +587,8 @@ task automatic meet_sync_back_round();
     end
   check(meet_rise_cycle[tx] == frame + 2, $sformatf("lowest TX domain reversed %0d cycles after sync returned",
                                                     meet_rise_cycle[tx] - frame));
-  for (int d = tx + 1; d < NUM_DOMAINS; d++) check(pwr_req[d] === 1'b0, $sformatf("TX domain %0d rose with %0d", d, tx));
+  for (int d = tx + 1; d < NUM_DOMAINS; d++)
+    check(pwr_req[d] === 1'b0, $sformatf("TX domain %0d rose with %0d", d, tx));
   wait_pwr_settled(4 * slow);
   for (int d = tx + 1; d < NUM_DOMAINS; d++)
     check(meet_rise_cycle[d] > meet_rise_cycle[d-1], $sformatf("TX domain %0d rose before %0d", d, d - 1));
@@ -651,8 +655,8 @@ task automatic meet_demand_round(input int mode, input string what);
   while (signed'(start - 32'd40 - local_time) > 0) begin
     grant_status_check();
     grant_read_status(data);
-    check(!data[14], $sformatf("%s: DEMAND read 1 at turn-on %+0d", what, signed'(local_time - turn_on)));
-    check(data[13], $sformatf("%s: BURST read 0 at turn-on %+0d", what, signed'(local_time - turn_on)));
+    check(!data[14], $sformatf("%s: DEMAND read 1 %0d cycles after the turn-on", what, signed'(local_time - turn_on)));
+    check(data[13], $sformatf("%s: BURST read 0 %0d cycles after the turn-on", what, signed'(local_time - turn_on)));
     reads++;
     grant_pause(2000);
   end
@@ -722,13 +726,13 @@ task automatic meet_gap_round(input int offset, input string what);
     meet_note(data[14], $sformatf("%s: DEMAND read 0 in the last cycle of the burst", what));
   end
   meet_read_at(write_cycle < end_cycle - 8 ? end_cycle + 2 : decide - 1, ADDR_STATUS, data);
-  meet_note(!data[14], $sformatf("%s: DEMAND read 1 in end %+0d, from where the new GAP decides", what,
+  meet_note(!data[14], $sformatf("%s: DEMAND read 1 %0d cycles after the end, where the new GAP decides", what,
                                  pair_setup_cycle + 1 - end_cycle));
   wait_cycles(decide + 40 - cyc);
-  $display("%s: GAP written in end %+0d, TX request fell in end %+0d", what, write_cycle - end_cycle,
+  $display("%s: GAP written %0d cycles from the end, TX request fell %0d cycles from it", what, write_cycle - end_cycle,
            gm_tx_fall_cycle - end_cycle);
   meet_note(gm_tx_fall_cycle > fall_before && gm_tx_fall_cycle == decide + 1,
-            $sformatf("%s: TX request fell in end %+0d, expected end %+0d", what, gm_tx_fall_cycle - end_cycle,
+            $sformatf("%s: TX request fell %0d cycles from the end, expected %0d", what, gm_tx_fall_cycle - end_cycle,
                       decide + 1 - end_cycle));
   grant_expect_outcome(tag_ahead, GM_SERVED, {what, ": burst ahead"});
   grant_expect_outcome(tag_next, GM_SERVED, {what, ": next record"});
@@ -835,8 +839,9 @@ task automatic test_meet_watch_off_accept();
   // accepted in the entry cycle: the entry stands and the record meets watch-off
   meet_watch_restart();
   meet_watch_aim(frames, edges, delta, 0, tag, entry_due);
-  check(gm_entered[ST_WATCH_OFF] == entry_due, $sformatf("stimulus: watch-off entered %0d cycles from the measured cycle",
-                                                         gm_entered[ST_WATCH_OFF] - entry_due));
+  check(gm_entered[ST_WATCH_OFF] == entry_due,
+        $sformatf("stimulus: watch-off entered %0d cycles from the measured cycle",
+                  gm_entered[ST_WATCH_OFF] - entry_due));
   grant_expect_start_miss(tag, grant_start_of(tag), MISS_STATE, "record accepted in the cycle watch-off is entered");
 
   // accepted one cycle earlier: the hold covers the acceptance cycle
@@ -907,7 +912,8 @@ task automatic meet_relock_round(input real osc_ppm, input int listen, input str
   strobes.sort();
   check(strobes.size() >= listen, $sformatf("%s: %0d strobes seen in listen", what, strobes.size()));
   want = strobes[listen-1] + 1;
-  $display("%s: timed wake at %0d, last predicted start %0d, first frame sync %0d, listen left at %0d, the %0d-th strobe gives %0d",
+  $display({"%s: timed wake at %0d, last predicted start %0d, first frame sync %0d, listen left at %0d, ",
+            "the %0d-th strobe gives %0d"},
            what, wake, last_pred, meet_sync_cycle.size() > 0 ? meet_sync_cycle[0] : -1, exit_cycle, listen, want);
   meet_note(exit_cycle >= want - 2 && exit_cycle <= want + 2,
             $sformatf("%s: listen left %0d cycles from the %0d-th frame strobe after the timed wake (%s the relock)",
@@ -1058,7 +1064,7 @@ task automatic meet_aware_round(input int mode, input int latency, input int off
   wait_state(ST_ACTIVE_FREE, 16 * FRAME_CYCLES, {what, ": active-free"});
   reg_write(ADDR_CTRL, ctrl_value(1'b1, mode));
   wait_state(aware, 2000, {what, ": aware state"});
-  wait (u_olt.acked_count[mode == MODE_CYCLIC ? REQ_SLEEP : REQ_WATCH] != 0 && u_olt.quiet());
+  while (u_olt.acked_count[mode == MODE_CYCLIC ? REQ_SLEEP : REQ_WATCH] == 0 || !u_olt.quiet()) @(posedge clk);
 
   // the aware timer ends at the next frame strobe, and the arm goes out there
   wait_frame(200);
@@ -1140,7 +1146,7 @@ task automatic meet_given_up_round(input int hold_ticks, input int burst_ticks, 
   wait_state(ST_ACTIVE_FREE, 16 * FRAME_CYCLES, {what, ": active-free"});
   reg_write(ADDR_CTRL, ctrl_value(1'b1, MODE_CYCLIC));
   wait_state(ST_SLEEP_AWARE, 2000, {what, ": sleep-aware"});
-  wait (u_olt.acked_count[REQ_SLEEP] != 0 && u_olt.quiet());
+  while (u_olt.acked_count[REQ_SLEEP] == 0 || !u_olt.quiet()) @(posedge clk);
   wait_frame(100);
   arm = pair_frame_cycle + 2;
 
