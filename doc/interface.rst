@@ -253,17 +253,22 @@ domain, engine or timebase decision in the same cycle, or when one arrives
 while the other is still under way. The tables give the outcome of every such
 pair. Where a row says the order is free, both orders give the same result.
 APB accesses never meet each other, because the bus carries one at a time.
-The rows were read from the RTL and checked against the specification. A test
-checks each row except these, which no test reaches yet: a status read in the
-cycle it changes, a timed wake against a cause in asleep, watch-off or an
-aware state, watch-on expiry against a ready arm, the timebase strobe rules, a
-new arm during an arm, an arm while the sleep domain is down, a snapshot
-dropped as the core sees the main flag fall, transmitter demand while
-transmission is not allowed, a timeout when the wanted level flips, a dropped
-acknowledgment as the walk lowers a domain, sync lost while the transmitter
-rises or back while it falls, an acknowledgment in the cycle a resend is
-taken, a grant accepted at watch-off entry and an arm ready in the cycle a
-burst starts. The ``GAP`` row is checked only to within eight cycles.
+The rows were read from the RTL and checked against the specification, and a
+test checks each row. The rows checked last name their test. Checked to the
+cycle, the ``GAP`` row is one cycle off: the demand takes the new value from
+the fourth cycle after the access cycle (``grant_gap_cycle``, a known issue).
+
+Two rows cannot be met as such from the ports. The engine asks for an arm
+only while no arm transfer is in progress, so a new arm request never meets
+one in progress (``pair_arm_given_up`` runs the nearest case, a record that
+ends while the first transfer crosses). A burst starts only for a record that
+is queued, so an arm ready in the cycle a burst starts always meets a queued
+grant as well (``pair_arm_given_up`` runs a burst across the arm becoming
+ready). An arm request while the link is not up cannot happen either, because
+without the link the estimator never locks. An arm request while the sleep
+domain is down, and a snapshot taken as the core sees the main flag fall, are
+met by their tests, but the ports show the same outcome as a sleep reset
+during the transfer and a reset between snapshots.
 
 A counter event or interrupt cause pulses in the cycle the specification
 gives for it: a wake or entry in the first cycle of the new state, a
@@ -295,6 +300,7 @@ Registers
        changes it
      - The read returns the value held in its first access cycle. The change
        shows at the next read.
+       Checked by ``pair_cause_read`` and ``pair_status_read``.
    * - W1C of an interrupt or fault bit in the cycle hardware sets it
      - The bit stays set. This holds for ``IRQ_STATUS`` and ``PWR_FAULT``
        alike.
@@ -356,17 +362,21 @@ Engine
    * - Timed wake and a wake cause in one cycle, in asleep or watch-off
      - The cause wins. The engine goes to active-held and skips listen or
        watch-on.
+       Checked by ``pair_timed_wake_cause``.
    * - Timed wake in the cycle of entry to asleep or watch-off
      - Cannot happen, because the armed flag falls in the cycle the timed wake
        is reported.
    * - Timed wake in an aware state, from an arm that fired before entry
      - The wake is ignored and a fresh arm replaces the spent one.
+       Checked with a wake cause in the same cycle by ``pair_timed_wake_aware``.
    * - Arm ready in the cycle a burst starts, a grant is queued or a cause
        arrives
      - No entry. The arm is given up, and a new one is made once the
        conditions hold again.
+       Checked by ``grant_arm_accept`` and ``pair_arm_given_up``.
    * - Low-power timer expiry in watch-on in the cycle the next arm is ready
      - The engine returns to watch-aware, and the arm is given up.
+       Checked by ``pair_watch_expiry_arm``.
    * - Forced wake in active-held in the cycle the hold timer expires
      - The engine stays in active-held and the hold timer restarts.
    * - Forced wake in active-free in a cycle where entry is possible
@@ -388,19 +398,24 @@ Timebase
        strobe due within half a frame after a frame sync
      - One strobe for the frame. The frame sync joins the frame of the
        flywheel strobe, and the late flywheel strobe is dropped.
+       Checked by ``pair_strobe_relock``.
    * - A snapshot load that crosses a frame boundary
      - Exactly one strobe for that frame.
+       Checked by ``pair_snapshot_crossing``.
    * - A new arm request while an arm is in progress
      - The new request supersedes the old one. The armed flag stays low until
        the new transfer completes.
+       Not reachable from the ports (see above).
    * - An arm request while the sleep domain is down or its link is not up
      - The transfer ends at once and the armed flag stays low.
+       Checked for the sleep domain down by ``pair_arm_sleep_down``.
    * - Sleep-domain reset while armed or while an arm is crossing
      - The armed flag falls and the arm is dropped. The timebase fault wakes
        the engine from a cyclic or watchful state.
    * - A snapshot taken in the sleep edges before the core sees the main flag
        fall
      - The snapshot is dropped on both sides.
+       Checked by ``pair_snapshot_reset``.
 
 Grant queue
 ~~~~~~~~~~~
@@ -431,6 +446,7 @@ Grant queue
        first cycle ``o_state`` shows asleep, a record accepted in E - 1 blocks
        the entry, and one accepted in E is too late: the entry stands and the
        record is missed with reason state at its start.
+       Checked by ``grant_arm_accept`` and ``grant_watch_off_accept``.
    * - A forced-wake grant accepted around the entry to asleep
      - Accepted in E - 1, it blocks the entry and the engine shows active-held
        in E + 1. Accepted in E, the entry stands and is counted, and the
@@ -445,6 +461,7 @@ Grant queue
      - The demand decision takes the new value from the third cycle after the
        access cycle of the write, for a queued record and one in its check
        stage alike.
+       Checked to the cycle by ``grant_gap_cycle``.
    * - Receiver sync lost or transmission forbidden in the decision cycle of a
        record
      - The record is missed with reason sync or state, even though the TX
@@ -452,6 +469,7 @@ Grant queue
    * - Transmitter demand while transmission is not allowed
      - Demand stays low, so no TX domain is requested in asleep or watch-off.
        A record that starts there is missed with reason state.
+       Checked by ``grant_demand_not_allowed``.
    * - Main reset while records are queued or reports wait
      - Every record and report is dropped without an outcome. Ready stays low
        until the reset ends.
@@ -481,8 +499,10 @@ Power domains
    * - Timeout in the cycle the wanted level of that domain flips
      - The timeout is counted and the fault bit is set. The walk then changes
        the request as a new transition.
+       Checked by ``pair_timeout_flip``.
    * - Dropped acknowledgment in the cycle the walk lowers that domain
      - The drop is counted and the fault bit is set, and the fall goes ahead.
+       Checked by ``pair_drop_at_lower``.
    * - Faults of several domains in one cycle
      - Every fault is counted, one per cycle, from a backlog of up to 63.
    * - ``TIMEOUT`` written while its domain is in flight
@@ -493,10 +513,12 @@ Power domains
      - Every TX request falls in the next cycle whatever the walk is doing.
        Each TX domain is tracked with its own timeout, and the walk waits until
        they have all ended.
+       Checked by ``pair_sync_tx``.
    * - Receiver sync back while TX domains are still falling
      - A TX domain still in flight reverses up as soon as nothing below it is
        in flight or still has to rise. One that has finished its fall by then
        is raised by the walk in order.
+       Checked by ``pair_sync_tx``.
    * - Transmitter demand back while a TX domain powers down
      - A TX domain in flight reverses, and one not yet lowered stays up. The
        transmitter counts as acknowledged only once the acknowledgment of the
@@ -533,6 +555,7 @@ Request port
        forgotten.
    * - Acknowledgment in the cycle the PLOAM engine takes a resend
      - The request is acknowledged and nothing more is sent.
+       Checked by ``pair_ack_at_resend``.
    * - A request replaced, dropped or superseded while on the port
      - It is still sent and then forgotten, so its later acknowledgment counts
        as mismatched.

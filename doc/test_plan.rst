@@ -67,7 +67,13 @@ up to 200 ms, ±150 ppm, 1 ppm/s wander       ±1 ppm/s wander on the core at ti
                                              (``unit_timebase_core_sweep_200ms``), and
                                              200 ms sleeps at both extreme offsets at the
                                              top level (``sleep_200ms_pos150``,
-                                             ``sleep_200ms_neg150``)
+                                             ``sleep_200ms_neg150``), the same with
+                                             1 ppm/s of wander towards zero
+                                             (``sleep_200ms_pos150_wander``,
+                                             ``sleep_200ms_neg150_wander``), and eight
+                                             200 ms watchful intervals from −120 ppm
+                                             with 1 ppm/s of wander, each wake checked
+                                             (``sleep_watchful_wander``)
 ===========================================  ============================================
 
 Test groups
@@ -107,13 +113,84 @@ Sleep            Cyclic sleep in all three builds, watchful sleep over four inte
                  estimator's settling at the top level, the oscillator stopping
                  in each receiver-off and listen state and during an arm transfer,
                  the oscillator starting long after the main reset, and, in the
-                 ``wrap`` build, a sleep and the estimator across the local time wrap
+                 ``wrap`` build, a sleep and the estimator across the local time
+                 wrap; 200 ms sleeps and eight watchful intervals with wander, and
+                 no estimator outlier after a power-up in each release order, a
+                 main reset or a wake at ±150 ppm (``sleep_est_start_*``)
+Requests that    Two requests on one register, field, domain, queue or timebase
+meet             decision, at the meeting cycle and a cycle either side (``pair_*``
+                 and the grant-queue pairs); the last rows checked are in the table
+                 below
 Estimator unit   Steps, acquisition, outliers and re-initialization, lock rules,
                  ratio load, wakes with main-clock error, wander over 52 sleeps
 Timebase core    The 200 ms sweep, superframe wrap, resets of either side, the
                  oscillator stopping, intervals shorter than the wake lead
 Register header  The C header against the package and this document's tables
 ===============  ===================================================================
+
+The pairs on the timebase, the power domains, the grant queue and the status
+registers that were checked last have tests of their own. Where a meeting
+cycle depends on the sleep clock, the test predicts the next sleep-clock edge
+from the one before and the oscillator's offset, and checks afterwards that
+the edge fell in the predicted cycle.
+
+============================  ===================================================
+Test                          What it checks
+============================  ===================================================
+``pair_status_read``          ``STATUS.STATE``, ``PWR_STATUS.REQ`` and ``ACK``
+                              read across a traffic wake from doze and the TX
+                              power-up, each against the port in the read's first
+                              access cycle, ``EST_ERR`` across a frame strobe, and
+                              ``PHASE_ERR`` read every 4 cycles across a relock,
+                              which must show the old value and then the new one
+``pair_timed_wake_cause``     traffic or a forced wake meeting the timed wake in
+                              asleep and watch-off, with an interval of 0 frames
+                              so that the core fires at the first edge after the
+                              entry
+``pair_timed_wake_aware``     the same in sleep-aware and watch-aware, with the
+                              arm given up to a record and firing there
+``pair_watch_expiry_arm``     the low-power timer expiring in watch-on in the
+                              cycle the next arm is ready, with the oscillator
+                              stopped and restarted so that the arm lands where
+                              needed
+``pair_strobe_relock``        the listen timer counting one strobe per frame
+                              across a relock, with the prediction about 120
+                              cycles early, late and on time
+``pair_snapshot_crossing``    one predicted frame start per frame, with
+                              consecutive superframe counts, while snapshot loads
+                              move the frame timer back or forward across
+                              boundaries (main clock 5 % and 30 % off in either
+                              direction while the receiver is off)
+``pair_snapshot_reset``       a short main reset in asleep at six successive
+                              ticks; the prediction stays invalid until the
+                              framer is back in sync, and the next sleep is on
+                              time
+``pair_arm_given_up``         a record that ends while the first arm crosses, and
+                              a burst across the arm becoming ready; the entry and
+                              the timed wake follow a fresh arm
+``pair_arm_sleep_down``       an arm request moved across the cycle the main side
+                              sees a sleep reset; no entry, the armed flag low, a
+                              timebase wake, and a checked sleep afterwards
+``pair_timeout_flip``         a traffic wake flipping the wanted level of a TX
+                              domain held in its power-down, around the cycle its
+                              timeout is decided
+``pair_drop_at_lower``        a TX acknowledgment dropped around the cycle the
+                              walk lowers that domain at doze entry
+``pair_sync_tx``              sync lost around the cycle the walk raises the first
+                              TX domain and while it rises, and sync back while
+                              every TX domain is still powering down
+``pair_ack_at_resend``        an acknowledgment acting in the cycle the PLOAM
+                              engine takes a resend
+``grant_demand_not_allowed``  ``STATUS.DEMAND`` low and no TX request from the
+                              turn-on to the start of a record in asleep and in
+                              watch-off, and the miss with reason state
+``grant_gap_cycle``           ``GAP`` lowered while demand bridges a gap, from
+                              2 cycles before to 5 cycles after the write that
+                              meets the burst's end, with ``STATUS.DEMAND`` and
+                              the TX request's fall checked to the cycle
+``grant_watch_off_accept``    a record accepted in the cycle watch-off is entered
+                              from watch-aware, and in the cycle before
+============================  ===================================================
 
 The list of runs, with builds and seeds, is ``dv/tests/cases/regress.list``.
 Runs that fail and stand in the known-issues list of the README are listed in
