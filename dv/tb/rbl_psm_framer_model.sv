@@ -1,6 +1,7 @@
 `timescale 1ps / 1fs
 
 // Downstream framer model: frames on true time, sync follows the receive path
+// as the PMU model powers it
 module rbl_psm_framer_model
   import rbl_psm_pkg::*;
 #(
@@ -23,7 +24,10 @@ module rbl_psm_framer_model
 
   // Sync is declared at the first frame start once the receive path has been
   // up for acquire_cycles; it drops in the cycle after any receive-path
-  // domain goes down, or while force_loss is set.
+  // domain goes down, or while force_loss is set. A domain counts as up by
+  // the PMU model's true state, not by its acknowledgment, which stays high
+  // for the whole of a power-down. We read it from the PMU model beside us
+  // in the testbench (u_pmu), so i_pwr_ack is no longer used here.
   int unsigned acquire_cycles = 2000;
   bit force_loss = 1'b0;
 
@@ -36,7 +40,7 @@ module rbl_psm_framer_model
 
   function automatic bit rx_path_up();
     for (int d = 0; d < NUM_DOMAINS; d++)
-      if (kind_is_rx_path(DOMAIN_KIND[d]) && i_pwr_ack[d] !== 1'b1) return 1'b0;
+      if (kind_is_rx_path(DOMAIN_KIND[d]) && u_pmu.powered[d] !== 1'b1) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -22,7 +22,11 @@ module rbl_psm_pmu_model #(
   bit stuck_down[NUM_DOMAINS];
   event stuck_changed;
 
-  // Observation
+  // Observation. A domain is truly up from the end of its power-up until the
+  // edge at which the PMU takes a request to lower it, or until it drops on
+  // its own. The start of a transition is written nonblocking, so a process
+  // that samples powered at that same edge still sees the domain up.
+  logic [NUM_DOMAINS-1:0] powered = '0;
   bit busy[NUM_DOMAINS];
   int busy_count = 0;
   int unsigned transitions[NUM_DOMAINS];
@@ -47,6 +51,7 @@ module rbl_psm_pmu_model #(
   // PMU raises it again only if the request is still high afterwards.
   task automatic drop_ack(input int domain);
     o_pwr_ack[domain] = 1'b0;
+    powered[domain] = 1'b0;
   endtask
 
   // True power state: a domain is up only while idle with its acknowledgment
@@ -89,6 +94,7 @@ module rbl_psm_pmu_model #(
         #(wait_ps);
         while ((level && stuck_up[domain]) || (!level && stuck_down[domain])) @(stuck_changed);
         o_pwr_ack[domain] = level;
+        powered[domain] = level;
         if (i_pwr_req[domain] !== level) reversals_seen[domain]++;
         busy[domain] = 1'b0;
         busy_count--;
@@ -103,6 +109,7 @@ module rbl_psm_pmu_model #(
       if (busy[d] || (level !== 1'b0 && level !== 1'b1) || level == o_pwr_ack[d]) continue;
       busy[d] = 1'b1;
       busy_count++;
+      powered[d] <= 1'b0;
       transitions[d]++;
       finish_transition(d, level, CLK_PS * ((level ? up_cycles[d] : down_cycles[d]) +
                                             jitter_cycles * ($urandom % 1000) / 1000.0));
