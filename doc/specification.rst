@@ -378,9 +378,19 @@ Requests go to the PLOAM engine on a valid/ready port. Negotiation holds one
 request in flight, sent and waiting for its acknowledgment, and one pending,
 waiting to be sent. The pending request is offered when nothing is in flight,
 and goes in flight when the PLOAM engine takes it. A new request from the engine
-replaces the pending one. If a request of another type is in flight, the new
-request supersedes it: retries stop, the old request is counted as superseded,
-and the new one is sent next.
+replaces the pending one. If a request is in flight, the new request supersedes
+it: retries stop, the old request is counted as superseded, and the new one is
+sent next.
+
+Negotiation does not compare the type of a new request with the one at the
+head. The engine never hands over a request of the type that is on the port or
+in flight. An awake request comes only on a wake from an aware or low-power
+state, and that state was entered with a mode request, which replaced the
+awake one. Two mode requests come in a row only when the first has failed, and
+the failure leaves nothing in flight. For example, a doze request that fails
+sends the engine to active-held, and the next doze request from active-free
+finds negotiation idle. This is proved for the engine and negotiation together,
+and checked by the simulator in every top-level test.
 
 A request in flight that is not acknowledged within ``RETRY.INTERVAL`` frames
 of being sent is sent again and counted as a retry, up to ``RETRY.LIMIT``
@@ -395,9 +405,10 @@ by operational-state loss, or superseded while on the port, it is still sent
 and then forgotten, so its later acknowledgment counts as mismatched. A
 supersede wins over a retry interval that expires in the same cycle, and
 operational-state loss applies before a new request of the same cycle. A
-request of the same type as the one in flight waits in the pending slot and is
-sent after it. A retry is counted when the interval expires, and the next
-interval starts when the resend is taken. The retry settings are read live.
+request waits in the pending slot only behind such a forgotten request, and is
+offered once the PLOAM engine has taken it. A retry is counted when the
+interval expires, and the next interval starts when the resend is taken. The
+retry settings are read live.
 The sleep-allow mask changes two cycles after the event at the port, and
 outcome pulses come one cycle after the deciding cycle.
 

@@ -8,7 +8,8 @@ FORMAL_RUNS := \
 	pwr_bound.prove pwr_bound.cover \
 	forced.prove forced.cover \
 	progress.prove progress.cover \
-	negotiation.prove negotiation.fair negotiation.cover
+	negotiation.prove negotiation.fair negotiation.cover \
+	handover.prove handover.cover
 
 # abc hangs with a long temporary path, so the proofs use /tmp
 FORMAL_SBY = cd formal && TMPDIR=/tmp sby -f

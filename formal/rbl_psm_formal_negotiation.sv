@@ -8,10 +8,9 @@ module rbl_psm_formal_negotiation
 #(
     parameter int RETRY_LIMIT_MAX = 2,
     parameter int INTERVAL_MAX = 2,
-    // A request waits at most for the one in flight to fail: every send and
-    // its interval take INTERVAL_MAX + 2 cycles with a frame strobe in every
-    // cycle, and the offer one more.
-    parameter int OWED_BOUND = (RETRY_LIMIT_MAX + 1) * (INTERVAL_MAX + 2) + 2
+    // A request never waits behind one in flight, only for an orphan on the
+    // port to be taken, which the fair PLOAM engine does in the next cycle
+    parameter int OWED_BOUND = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -58,11 +57,19 @@ module rbl_psm_formal_negotiation
     assume (retry_limit <= 4'(RETRY_LIMIT_MAX));
   end
 
-  // With FAIR defined, the PLOAM engine takes every offer at once and every
-  // cycle carries a frame strobe, so a bound on waiting can be checked.
+  // With FAIR defined, the PLOAM engine never leaves an offer for two cycles
+  // in a row and every cycle carries a frame strobe, so a bound on waiting can
+  // be checked. A one-cycle stall is what leaves an orphan on the port with a
+  // request pending behind it.
 `ifdef FAIR
+  logic ready_prev_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    ready_prev_r <= i_req_ready;
+  end
+
   always_comb begin
-    assume (i_req_ready);
+    assume (i_req_ready || ready_prev_r);
     assume (i_frame_tick);
   end
 `endif
@@ -182,11 +189,10 @@ module rbl_psm_formal_negotiation
   assign in_flight = in_flight_r && !req_fail;
 
   always_comb begin
-    taken_live = take && live;
+    taken_live  = take && live;
     flight_type = taken_live ? req_type : flight_type_r;
-    acked_now = ack_event && in_flight && (event_ack_type_r == flight_type_r);
-    superseded = i_send_valid && (taken_live || in_flight) && !acked_now && !os_lost
-        && (i_send_type != flight_type);
+    acked_now   = ack_event && in_flight && (event_ack_type_r == flight_type_r);
+    superseded  = i_send_valid && (taken_live || in_flight) && !acked_now && !os_lost;
   end
 
   always_ff @(posedge i_clk) begin
@@ -199,8 +205,7 @@ module rbl_psm_formal_negotiation
       owed_age_r <= '0;
     end else begin
       owed_r <= (owed_r && !fresh_start && !os_lost) || i_send_valid;
-      live_r <= live && !take && !os_lost && !(i_send_valid && (i_send_type != req_type))
-          && !acked_now;
+      live_r <= live && !take && !os_lost && !i_send_valid && !acked_now;
       in_flight_r <= (taken_live || in_flight) && !acked_now && !os_lost && !superseded;
       flight_type_r <= flight_type;
       if (fresh_start) begin

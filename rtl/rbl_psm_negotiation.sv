@@ -1,10 +1,10 @@
 // Negotiation with the OLT.
 // OLT events are registered at the port and act one cycle later on the
-// sleep-allow mask and the request queue. The queue has a head slot, which is
-// either on the request port or in flight waiting for its acknowledgment, and
-// one pending slot behind it. A request already on the port must stay there
-// until the PLOAM engine takes it, so one that is dropped or replaced while
-// offered is sent as an orphan and then forgotten.
+// sleep-allow mask and the request queue. The head of the queue is either on
+// the request port or in flight waiting for its acknowledgment, and a new
+// request from the engine replaces it. An offer must stay on the port until
+// the PLOAM engine takes it, so one that is dropped or replaced is sent as an
+// orphan and then forgotten, with the new request pending behind it.
 module rbl_psm_negotiation
   import rbl_psm_pkg::*;
 (
@@ -90,12 +90,14 @@ module rbl_psm_negotiation
   logic mismatch_nxt;
 
   // Port state
+  logic orphan;
   logic offering;
   logic taken;
   logic in_flight;
   logic interval_done;
 
-  assign offering = (head_r == HEAD_OFFER) || (head_r == HEAD_RESEND) || (head_r == HEAD_ORPHAN);
+  assign orphan = head_r == HEAD_ORPHAN;
+  assign offering = (head_r == HEAD_OFFER) || (head_r == HEAD_RESEND) || orphan;
   assign taken = offering && i_req_ready;
   assign in_flight = (head_r == HEAD_WAIT) || (head_r == HEAD_RESEND);
   // Retry interval
@@ -134,7 +136,7 @@ module rbl_psm_negotiation
 
     // Port transfer
     if (taken) begin
-      if (head_r == HEAD_ORPHAN) begin
+      if (orphan) begin
         head_nxt = HEAD_IDLE;
       end else begin
         head_nxt = HEAD_WAIT;
@@ -172,6 +174,9 @@ module rbl_psm_negotiation
     end
 
     // New request from the engine
+    // The engine never hands over the type of a head that is offered or in
+    // flight, so a new request replaces whatever is at the head without a
+    // type compare. An offer on the port is left there as an orphan.
     if (i_send_valid) begin
       acked_nxt = 1'b0;
       case (head_nxt)
@@ -180,36 +185,23 @@ module rbl_psm_negotiation
           head_type_nxt = i_send_type;
           pend_valid_nxt = 1'b0;
         end
-        HEAD_OFFER: begin
-          if (i_send_type != head_type_nxt) begin
-            head_nxt = HEAD_ORPHAN;
-            pend_valid_nxt = 1'b1;
-            pend_type_nxt = i_send_type;
-          end
-        end
         HEAD_WAIT: begin
-          if (i_send_type != head_type_nxt) begin
-            supersede_nxt = 1'b1;
-            head_nxt = HEAD_OFFER;
-            head_type_nxt = i_send_type;
-            pend_valid_nxt = 1'b0;
-          end else begin
-            pend_valid_nxt = 1'b1;
-            pend_type_nxt  = i_send_type;
-          end
+          supersede_nxt = 1'b1;
+          head_nxt = HEAD_OFFER;
+          head_type_nxt = i_send_type;
+          pend_valid_nxt = 1'b0;
         end
         HEAD_RESEND: begin
-          if (i_send_type != head_type_nxt) begin
-            supersede_nxt = 1'b1;
-            head_nxt = HEAD_ORPHAN;
-          end
+          supersede_nxt = 1'b1;
+          head_nxt = HEAD_ORPHAN;
           pend_valid_nxt = 1'b1;
-          pend_type_nxt  = i_send_type;
+          pend_type_nxt = i_send_type;
         end
-        // HEAD_ORPHAN and the unused encodings
+        // HEAD_OFFER, HEAD_ORPHAN and the unused encodings
         default: begin
+          head_nxt = HEAD_ORPHAN;
           pend_valid_nxt = 1'b1;
-          pend_type_nxt  = i_send_type;
+          pend_type_nxt = i_send_type;
         end
       endcase
     end
@@ -272,7 +264,7 @@ module rbl_psm_negotiation
       pend_type_r <= pend_type_nxt;
       retries_r <= retries_nxt;
       interval_r <= interval_nxt;
-      interval_load_r <= taken && (head_r != HEAD_ORPHAN);
+      interval_load_r <= taken && !orphan;
       acked_r <= acked_nxt;
       acked_type_r <= acked_type_nxt;
       fail_r <= fail_nxt;
@@ -325,7 +317,7 @@ module rbl_psm_negotiation
     end else begin
       check_fresh_r <= 1'b0;
       check_interval_r <= check_interval;
-      if (taken && (head_r != HEAD_ORPHAN)) begin
+      if (taken && !orphan) begin
         check_sends_r <= (head_r == HEAD_OFFER) ? (RETRY_W + 1)'(1'b1)
             : check_sends_r + (RETRY_W + 1)'(1'b1);
         check_ticks_r <= '0;
@@ -342,15 +334,10 @@ module rbl_psm_negotiation
       o_req_type
   ));
 
-  // One in flight and one pending: the pending slot is used only behind an
-  // occupied head, and never holds another type than the request in flight.
-  pending_behind_head_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pend_valid_r |-> (head_r == HEAD_WAIT) || (head_r == HEAD_RESEND) || (head_r == HEAD_ORPHAN));
-
-  pending_same_type_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pend_valid_r && in_flight |-> pend_type_r == head_type_r);
+  // One in flight and one pending: a request waits in the pending slot only
+  // behind an orphan on the port.
+  pending_behind_orphan_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> orphan);
 
   head_state_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r <= HEAD_ORPHAN);
@@ -415,7 +402,7 @@ module rbl_psm_negotiation
   assign check_acked = event_valid_r && (event_r == OLT_ACK) && check_in_flight
       && (event_ack_type_r == check_flight_type_r);
   assign check_superseded = i_send_valid && (check_taken_live || check_in_flight) && !check_acked
-      && !check_os_lost && (i_send_type != check_flight_type);
+      && !check_os_lost;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,8 +416,7 @@ module rbl_psm_negotiation
     end else begin
       check_held_r <= o_req_valid && !i_req_ready;
       check_owed_r <= (check_owed_r && !check_new_offer && !check_os_lost) || i_send_valid;
-      check_live_r <= check_live && !check_take && !check_os_lost && !check_acked
-          && !(i_send_valid && (i_send_type != o_req_type));
+      check_live_r <= check_live && !check_take && !check_os_lost && !check_acked && !i_send_valid;
       check_flight_r <= (check_taken_live || check_in_flight) && !check_acked && !check_os_lost
           && !check_superseded;
       check_supersede_r <= check_superseded;
@@ -459,6 +445,13 @@ module rbl_psm_negotiation
   // A supersede is counted exactly when a new request replaces one in flight.
   supersede_counted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_supersede == check_supersede_r);
+
+  // The engine hands over a new type whenever the head is offered or in flight.
+  // The hand-over above relies on it, and the handover proof shows it for the
+  // engine.
+  new_type_at_handover_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_send_valid && ((head_r == HEAD_OFFER) || in_flight) |-> i_send_type != head_type_r);
 `endif
 
 endmodule
