@@ -31,7 +31,7 @@ Findings
        class's weight sum, then one fill pass only when capacity and demand
        remain. At most two passes a class, and the build bound is
        ``24 * NUM_ALLOC + 512`` cycles.
-     - not yet tested
+     - ``dba_surplus_saturation`` (every class active, worst build time in the maximum build)
    * - D2
      - One awake ONU with 30,000 words of best-effort demand in a
        38,880-word frame: the record size 30,001 wraps to 13,617 in its
@@ -57,7 +57,7 @@ Findings
      - A deeper report FIFO behind the 1R1W wrapper (see D11 for its final
        depth), and a map whose buffer is still being read is skipped and
        counted, never delayed.
-     - ``dba_slow_framer``; reports at line rate not yet tested
+     - ``dba_slow_framer``, ``dba_reports_line_rate``
    * - D5
      - 4,096 fixed words a frame and a last report of 40,000 words whose ONU
        has gone silent: after 4,096 maps the 24-bit ``G - Gref`` wraps to 0
@@ -66,7 +66,7 @@ Findings
      - high
      - Pass 1 clears a report once ``G - Gref`` reaches its occupancy, the
        occupancy is clamped below ``2^24 - 2^15``, and ``G`` is never reset.
-     - not yet tested
+     - ``dba_silent_onu`` (default build over 1,080 maps, and the build whose grant counters start near their wrap)
    * - D6
      - An entry has a DBRu record in map ``s - 256`` and none in the maps
        since that share its snapshot slot. A late or repeated report for map
@@ -75,7 +75,7 @@ Findings
      - medium
      - Layout writes slot ``m mod 8`` of every entry in every map, valid only
        with a DBRu record, so a slot never holds a tag older than 8 maps.
-     - not yet tested
+     - ``dba_seq_wrap``, ``dba_stale_reports``
    * - D7
      - A report for the map just built is accepted before or after that map
        is published, depending on the cycle in which the build ends. A
@@ -83,7 +83,7 @@ Findings
      - low
      - A report is in the window only when ``(m - s) mod 256`` is 2 to 7,
        which never depends on the publish cycle. D15 records its cost.
-     - not yet tested
+     - ``dba_stale_reports``
    * - D8
      - 64 ONUs with one best-effort entry each, weight 1: the share of 607.5
        words leaves out the 64-word burst overhead of every new burst, the
@@ -94,7 +94,7 @@ Findings
      - Pass 1 forms a burst reserve per class (overhead and PLOAMu words of
        every ONU with an eligible entry and no record yet), and the share is
        taken from the free capacity less that reserve.
-     - not yet tested
+     - ``dba_surplus_saturation`` (missed maps)
    * - D9
      - A quiet window of 40,000 words in a 38,880-word frame heads the
        directed queue. It never fits, the queue fills behind it, and ranging
@@ -102,7 +102,7 @@ Findings
      - high
      - A request whose cost alone exceeds ``FRAME_WORDS`` leaves the queue
        unplaced and counts ``CNT_DIRECTED_DROPPED``.
-     - not yet tested
+     - ``dba_directed_too_large``
    * - D10
      - A directed allocation with the PLOAMu flag was charged no PLOAMu words,
        so its PLOAMu field overlapped the burst before it, or the previous
@@ -110,7 +110,7 @@ Findings
      - high
      - A directed allocation with PLOAMu set starts after the overhead and
        the PLOAMu words and is charged both.
-     - not yet tested
+     - ``dba_directed_too_large``; the layout proof
    * - D11
      - Maximum build, 512 DBRu-only records of 2 words in each of two maps,
        placed at the end of one upstream frame and the start of the next:
@@ -118,7 +118,7 @@ Findings
        ``MAP_RECORDS + 64`` loses about 260.
      - high
      - The report FIFO holds ``2 * MAP_RECORDS + 64`` reports.
-     - not yet tested
+     - ``dba_reports_line_rate``
    * - D12
      - With the report unit applying one report every two cycles, a full
        FIFO at the frame start needs a drain longer than the 512 cycles the
@@ -127,7 +127,7 @@ Findings
      - The specification states the drain rate and the bound
        ``24 * NUM_ALLOC + 512 + 2 * R`` for ``R`` waiting reports. The bound
        of the targets applies when none wait. A faster drain is not built.
-     - not yet tested
+     - ``dba_soak``, ``dba_reports_line_rate`` (bound with the drain term)
    * - D13
      - Entry 7 is rewritten from Alloc-ID 1030 of ONU 3 to Alloc-ID 2000 of
        ONU 9 while a report of 40,000 words is live. The new allocation is
@@ -136,37 +136,43 @@ Findings
      - medium
      - A config write that changes the Alloc-ID or ONU clears the entry's
        report and its eight snapshot slots.
-     - not yet tested
+     - ``dba_config_rewrite``
    * - D14
      - The targets "no idle word", "no map without surplus" and "no
        over-grant" cannot hold as written: the 14-bit record size, the record
        limit, the burst overhead and non-reporting entries defeat them.
      - medium
      - The specification's targets state their conditions.
-     - not yet tested
+     - ``dba_surplus_saturation``, ``dba_over_grant``
    * - D15
      - Builds pause after map 9, and the ONUs' reports for map 9 arrive: with
        ``d = 1`` they are stale, although map 9 was published and sent.
      - medium
      - Kept, for D7's reason. The ONU's next report restores its demand, and
        the specification says so.
-     - not yet tested
+     - ``dba_stale_reports``
    * - D16
      - Zero-size records (a forced-wake record, or DBRU_WORDS 0) share a start
        with the next record, which a property of increasing starts forbids.
      - low
      - Starts are non-decreasing, and each record ends at or before the next
        one's start.
-     - not yet tested
+     - the layout proof (zero-size records), ``dba_onu_fwi``
    * - D17
      - A frame start in the cycle a map is published had no defined outcome.
      - low
      - The build still counts as running in its publish cycle, so that frame
        start is an overrun.
-     - not yet tested
+     - not yet tested: the overrun tests aim 1 to 16 cycles into a build
    * - D18
      - The specification and the interface named the report and ONU-event
        ready ports differently.
      - low
      - The specification uses the interface's names.
      - document only
+
+The named tests run in ``make test`` in the three builds (``dba_silent_onu``
+also in the test build whose grant counters start near their wrap), and the
+layout proof runs in ``make formal``. D17 has no test yet, because the
+testbench aims its overruns a few cycles into a build rather than at the
+publish cycle.
