@@ -247,19 +247,19 @@ module rbl_psm_estimator_tb
       check_cycle = -1;
     end else begin
       if (check_errors && vcycle == check_cycle) begin
+        string  line;
+        longint seen;
+        seen = longint'($signed(err));
         error_checks++;
-        $display("estimator error %0d %s, expected %0d within %.1f", $signed(err), check_what,
-                 check_expected, check_margin);
-        if (abs_real(real'($signed(err)) - real'(check_expected)) > check_margin)
-          fail($sformatf(
-               "estimator error %0d %s, expected %0d within %.1f",
-               $signed(
-                   err
-               ),
-               check_what,
-               check_expected,
-               check_margin
-               ));
+        line = $sformatf(
+            "estimator error %0d %s, expected %0d within %.1f",
+            seen,
+            check_what,
+            check_expected,
+            check_margin
+        );
+        $display("%s", line);
+        if (abs_real(real'(seen - check_expected)) > check_margin) fail(line);
       end
       if (rx_off || !rx_sync || freeze || ratio_load) begin
         takes_since_restart = 0;
@@ -274,12 +274,13 @@ module rbl_psm_estimator_tb
               schedule_error_check(latest, RESET_RATIO, 0.0, "at the first strobe after a reset");
             ref_seen = latest;
           end else if (takes_since_restart == 2) begin
+            real ticks;
+            ticks = real'(latest.index - ref_seen.index);
             if (restart_by_reset)
               schedule_error_check(latest, RESET_RATIO, 0.0, "at the second strobe after a reset");
             else
               schedule_error_check(latest, rbl_drift_true_ratio(true_now()),
-                                   real'(latest.index - ref_seen.index) * NOMINAL_RATIO * RATIO_BUDGET_PPM * 1.0e-6
-                  + 2.0,
+                                   ticks * NOMINAL_RATIO * RATIO_BUDGET_PPM * 1.0e-6 + 2.0,
                                    "at the second strobe after a wake");
           end
         end
