@@ -26,7 +26,7 @@ module rbl_psm_pmu_model #(
   // edge at which the PMU takes a request to lower it, or until it drops on
   // its own. The start of a transition is written nonblocking, so a process
   // that samples powered at that same edge still sees the domain up.
-  logic [NUM_DOMAINS-1:0] powered = '0;
+  bit powered[NUM_DOMAINS];
   bit busy[NUM_DOMAINS];
   int busy_count = 0;
   int unsigned transitions[NUM_DOMAINS];
@@ -79,6 +79,7 @@ module rbl_psm_pmu_model #(
       stuck_up[d] = 1'b0;
       stuck_down[d] = 1'b0;
       busy[d] = 1'b0;
+      powered[d] = 1'b0;
       transitions[d] = 0;
       reversals_seen[d] = 0;
     end
