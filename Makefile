@@ -64,6 +64,11 @@ elab:
 	@set -e; $(foreach build,$(BUILDS),echo "elab $(build)"; $(call ELAB_BUILD,$(build));) \
 	  $(foreach build,$(BUILDS),echo "elab dba $(build)"; $(call ELAB_DBA_BUILD,$(build));)
 
+# Wall-clock limit of one run. Each test has its own cycle watchdog, so this
+# only ends a run that has stopped advancing. The longest sleep run took over
+# half an hour of wall time in the open simulator on a shared machine.
+RUN_TIMEOUT ?= 7200
+
 # The second list runs in the open simulator from random register values, on
 # the seed of each line, whatever SIM selects. It uses the coverage builds, so
 # that make coverage takes them over unchanged.
@@ -73,7 +78,7 @@ test:
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --simulator $(SIM) --out $(OUT)/test-$(SIM) --jobs $(JOBS) \
-	  --times $(RUN_TIMES) --only '$(ONLY)' $(if $(ONLY),--allow-empty) || status=1; \
+	  --times $(RUN_TIMES) --timeout $(RUN_TIMEOUT) --only '$(ONLY)' $(if $(ONLY),--allow-empty) || status=1; \
 	echo "random initial state"; \
 	mkdir -p $(COVERAGE_OUT)/random-init; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
@@ -111,7 +116,7 @@ coverage:
 	SIM_RUN='$(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_OUT)/data/{name}.dat' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
 	  --known dv/tests/cases/known_issues.list --simulator verilator --skip dv/coverage/skip.list \
-	  --times $(RUN_TIMES) --write-times $(COVERAGE_OUT)/run_times.txt \
+	  --times $(RUN_TIMES) --write-times $(COVERAGE_OUT)/run_times.txt --timeout $(RUN_TIMEOUT) \
 	  --out $(COVERAGE_OUT) --jobs $(JOBS) --only '$(ONLY)' --reuse || status=1; \
 	echo "random initial state"; \
 	SIM_COMPILE='$(COVERAGE_COMPILE)' \
