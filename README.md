@@ -8,6 +8,9 @@ sequences their power domains, keeps downstream frame time on a 32.768 kHz
 sleep clock while the receiver is off, and turns the transmitter on ahead of
 every upstream burst it can reach. The main clock runs at 622.08 MHz.
 
+The repository also holds Rubellite-DBA, the bandwidth allocation engine of
+the OLT, a block of its own described in its section below.
+
 ```
               OLT events     PLOAM requests      grants       misses
                   |               ^                 |            ^
@@ -67,11 +70,12 @@ every shipped build). It exists only in the test runner and is not shipped.
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on the three builds
+make lint     # Verilator -Wall and slang on the three builds of each block
 make elab     # synthesis design check: no latch, loop, undriven or multiply driven net
-make test     # register header check, unit and top-level tests of the three builds
+make test     # register header checks, unit and top-level tests of both blocks
 make coverage # line, branch and cover-point coverage of rtl/ over the whole list
 make synth    # synthesis of the default build at the ASAP7 slow corner
+make synth-dba # synthesis of the allocation engine's default build
 make pnr      # release: synthesis, layout at both corners and the sign-off table
 make equiv    # release: routed netlist against the RTL
 make gatesim  # release: reset check and ctl_doze_cycle on both netlists
@@ -139,8 +143,111 @@ them without failing.
 |---|---|
 | Endpoints near the clock | Timing is met at both corners. The worst routed main-clock setup path between registers has 245.1 ps of slack (`make pnr`), but 18 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 98.1 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would take the input delay off these paths, but it moves the reset timing of every port, so it was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
-| Unreachable negotiation branches | Three branches of the negotiation hand-over, for a new request of the same type as the one in flight, cannot be reached from the ports: two mode requests in a row need a failure between them, and a failure leaves nothing in flight. The specification defines the behaviour, so the code stays, and the branches stay uncovered. |
-| Requests that meet, untested rows | Some rows of the interface document's section "Requests that meet" (timed-wake, arm, timebase strobe and TX-walk meetings among them) are not yet reached by any test, and the `GAP` row is checked only to within eight cycles. That section lists them. |
-| Estimator start | The second in-sync frame strobe after the estimator starts reports an error of about 4 sleep ticks, which the estimator rejects as an outlier, as if its prediction had not advanced over the first frame. Seen in the pair tests, not traced. The lock and the phase figures above are measured after it. |
+| GAP write one cycle late | A write of `GAP` reaches the transmitter demand in the fourth cycle after its access cycle, one cycle later than the interface document's section "Requests that meet" gives. `grant_gap_cycle` checks it to the cycle and fails, so it stands in the known-issues list. Every other row of that section names the test that reaches it, and two rows that the ports cannot meet as such say why. |
 | Open-simulator build time | The open simulator inlines every test and helper task of the top-level testbench into one process, so each top-level build is one C++ unit of some 27 MB that takes about 11 minutes to compile. On eight cores CI took 51 min 5 s (321 CPU-minutes): lint 5 s, design check under 1 s, `make test` 1,255 s, `make coverage` 1,565 s, proofs 32 s, mutants 206 s. That is over the half-hour aim, and on two cores it would exceed the 120-minute CI limit. Cutting it needs a testbench whose helper tasks the open simulator can keep out of line, which means restructuring how the tests reach the testbench's state. |
-| Wander under watchful sleep | The wake correction is checked over 52 sleeps at unit level only. At the top level `sleep_watchful` runs four intervals. |
+
+## Rubellite-DBA
+
+Rubellite-DBA is the dynamic bandwidth allocation engine of a 50G-class PON
+OLT, one PON port per instance, and the first companion block of this
+repository. It is usable alone and shares no logic with the power-saving
+controller. At every downstream frame start it builds the bandwidth map, the
+list of upstream allocations that the OLT's framer sends in the next frame
+header, from the service contract of every allocation, the ONUs' queue reports
+and the power state of every ONU. It runs on one 622.08 MHz clock.
+
+```
+  APB ---> +-----------+ table commands  +-------------------------------+
+  irq <--- | registers |---------------->| tables: config, state, report,|
+           +-----------+                 | snapshot (one-port RAMs, two  |
+                 | config, counters      | slots a cycle)                |
+                 v                       +-------------------------------+
+  frame  --> +---------+ start, passes     ^ slot A reads   ^ slot B writes
+  start      |  frame  |-----------+       |                |
+             +---------+           v       |                |
+  reports -> +---------+ drain  +-------------+  +--------------------+
+             | report  |------->|   pass 1,   |->|  layout: cursor,   |--> map
+             |  FIFO   |        |   surplus   |  |  records, G, snap- |    buffers
+             +---------+        | (divider)   |  |  shots, directed   |     |
+  ONU    --> +---------+        +-------------+  +--------------------+     v
+  events     |   ONU   |-------------^-----------------^        +-----------------+
+             +---------+                      directed -->      | map output: two |--> map beats
+                                              requests          | buffers, header |<-- ready
+                                                                +-----------------+
+```
+
+### Features
+
+- The whole map of every frame from fixed, assured and surplus contracts:
+  fixed words every service interval, assured words up to demand and credit,
+  and five surplus classes in strict priority, each divided by weight through
+  a serial divider with a share pass, a carried remainder and a fill pass.
+- Demand accounting on 24-bit grant counters with per-map snapshots, a report
+  window of 2 to 7 maps, stale-report checks and a report FIFO of
+  `2 * MAP_RECORDS + 64` that takes one report a cycle.
+- ONU power states: low-power ONUs get only DBRu-only, PLOAMu and forced-wake
+  records, and PLOAMu words and FWI are placed on the ONU's burst.
+- An 8-entry queue of directed requests (quiet windows and directed
+  allocations) placed ahead of the table's records.
+- Every record held to its 14-bit size, capacity and burst overhead charged
+  at the grant, `MAP_RECORDS` records a map, and a map never past
+  `FRAME_WORDS`.
+- Two map buffers and a header beat per map, so a slow framer skips a map
+  rather than delaying one.
+- APB4 registers with indirect table access, an interrupt and ten saturating
+  event counters, and the C header `sw/rbl_dba_regs.h`.
+
+The design is specified in `doc/dba_specification.rst`, its ports and
+registers in `doc/dba_interface.rst`, the tests in `doc/dba_test_plan.rst` and
+the review findings in `doc/dba_design_review.rst`.
+
+### Builds
+
+| Build   | Allocations | ONUs | Records a map | File list               |
+|---------|-------------|------|---------------|-------------------------|
+| minimum | 64          | 16   | 64            | `rtl/rbl_dba_min.f`     |
+| default | 256         | 64   | 256           | `rtl/rbl_dba_default.f` |
+| maximum | 1,024       | 256  | 512           | `rtl/rbl_dba_max.f`     |
+
+The tests also use a build named `gwrap`, the default build whose grant
+counters start 4,096 words below their wrap (parameter `G_START`, 0 in every
+shipped build). Arrays over 4,096 bits sit in the kit's memory macros behind
+the RAM wrappers, with simulation models of our own in `rtl/macros/`.
+
+`make lint`, `make elab`, `make test`, `make formal` and `make mutants` cover
+both blocks, and `make synth-dba` synthesizes this one. `make coverage`,
+`make pnr`, `make equiv` and `make gatesim` cover the power-saving controller
+only.
+
+### Measured results
+
+Each figure was printed by the make target named with it, on the current main,
+in the team simulator unless the table says otherwise.
+
+| Target | Measured | Make target, test |
+|---|---|---|
+| Every map holds exactly the reference model's beats | every beat of every map checked in 107 runs of the three builds (and the `gwrap` build), and in 4 runs from random register values in the open simulator | `make test`, every `dba_*` test |
+| Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
+| Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
+| Surplus shares within 5 % of weight over 256 maps | worst 0.07 % (minimum), 4.69 % (default), 3.88 % (maximum) | `make test`, `dba_surplus_saturation` |
+| No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds | `make test`, `dba_surplus_saturation` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,470 of 2,048 (minimum), 6,354 of 6,656 (default), 16,565 of 25,088 (maximum) | `make test`, `dba_soak` |
+| Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
+| A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
+| Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 waived with its reason | `make mutants` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 24,558 cells, 6,609 registers, 13,006.6 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 165.7 ps to spare by the synthesis tool's layout estimate, −79.4 ps worst before repair on unbuffered high-fan-out nets | `make synth-dba` |
+
+The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
+soon as a map has been read in the long tests, instead of every 77,760, to
+keep the runs short.
+
+### Known issues
+
+| Item | Status |
+|---|---|
+| Build time close to its bound | The default build's worst build, 6,354 cycles in `dba_soak`, is at 95 % of its bound. The surplus pipeline drains cost about 17 cycles a pass. |
+| Surplus share near its limit | The default build's worst share error is 4.69 % against 5 %, for a weight-1 entry that takes fill-pass leftovers in table order. The model gives the same maps, so it comes from the specified algorithm. Another weight set could cross 5 %. |
+| Frame start in the publish cycle | The specification makes it an overrun, but no test aims a frame start at that cycle. |
+| Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
+| Not run | Layout, equivalence and gate-level runs of this block, coverage in the open simulator, and the random-register-value share in the minimum and maximum builds. |
