@@ -320,7 +320,56 @@ Findings
      - The inputs are bound, and the release order is taken from the cycles
        in which each reset is first seen released.
      - ``ctl_powerup_*``, ``ctl_reset_ports_sleep`` in ``make coverage``
+   * - C15
+     - The estimator's second in-sync frame strobe after a start reported an
+       error of about 4 sleep ticks and was rejected as an outlier, because
+       the prediction after a reset started from the time of the reset rather
+       than from the first tick's stamp.
+     - medium
+     - The prediction starts at the first tick's stamp after a reset, and the
+       specification states the reload.
+     - ``unit_estimator_restart_pos``, ``unit_estimator_restart_neg``,
+       ``sleep_est_start_pos150``, ``sleep_est_start_neg150``
+   * - C16
+     - Three branches of the negotiation hand-over, for a new request of the
+       type already in flight, could not be reached from the ports, so they
+       stayed untested.
+     - low
+     - The type compare and its branches are gone. A proof by induction of the
+       engine and negotiation together shows that no request of the head's
+       type is handed over while the head is offered or in flight, and the
+       same property is an assertion in the unit.
+     - proof ``handover``, ``ctl_neg_*``
+   * - C17
+     - Rows of the interface document's section "Requests that meet" had no
+       test, and the ``GAP`` row was checked only to within eight cycles.
+     - medium
+     - Every row names the test that reaches it, and two rows that the ports
+       cannot meet as such say why. The ``GAP`` row is checked to the cycle
+       and shows the design one cycle later than the document, which stands
+       as a known issue.
+     - ``pair_*``, ``grant_gap_cycle`` (known issue)
+   * - C18
+     - The 200 ms sleeps at the top level ran without wander, and watchful
+       sleep ran four intervals, so the wake correction under wander was
+       checked at unit level only.
+     - medium
+     - Both 200 ms sleeps also run with 1 ppm/s of wander, one in each
+       direction, and watchful sleep runs eight 200 ms intervals with wander,
+       each wake's phase checked against 1 us.
+     - ``sleep_200ms_pos150_wander``, ``sleep_200ms_neg150_wander``,
+       ``sleep_watchful_wander``
+   * - T4
+     - The framer model took acknowledgment levels as power state, so its
+       sync stayed up while a receive-path domain was powering down.
+     - low
+     - Sync follows the PMU model's true power state of each receive-path
+       domain.
+     - every top-level test
 
 Every test named in the last column ran in ``make test`` on the released RTL
 and passes, and the proofs named there pass in ``make formal``. Tests named
 only as groups (``ctl_*``, ``unit_estimator_*``) ran in full.
+Rows C15 to C18 and T4 came after the release. Their tests ran in
+``make test`` on the current RTL and pass, except ``grant_gap_cycle``, which
+stands as a known issue, and the ``handover`` proof passes in ``make formal``.
