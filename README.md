@@ -105,6 +105,8 @@ otherwise.
 | Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.411 ppm and −0.012 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
 | Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error | `make test`, `unit_timebase_core_sweep_200ms` |
 | The same at the top level, 200 ms sleeps at the extreme offsets | −9.3 cycles (+150 ppm) and −0.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
+| The same with 1 ppm/s of wander, one sleep in each direction | −22.3 cycles (+150 ppm) and +13.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150_wander`, `sleep_200ms_neg150_wander` |
+| The same in watchful sleep, eight 200 ms intervals with wander | 65.0 cycles worst over the eight wakes | `make test`, `sleep_watchful_wander` |
 | The same for the first 200 ms sleep after a reset | −16.2 (+150 ppm), −11.3 (−150 ppm), +18.6 (+20 ppm), −16.1 (−20 ppm), −22.9 cycles (+3 ppm) | `make test`, `sleep_after_reset_pos150`, `_neg150`, `_pos20`, `_neg20`, `_pos3` |
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
 | Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
@@ -144,7 +146,7 @@ them without failing.
 | Endpoints near the clock | Timing is met at both corners. The worst routed main-clock setup path between registers has 245.1 ps of slack (`make pnr`), but 18 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 98.1 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would take the input delay off these paths, but it moves the reset timing of every port, so it was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | GAP write one cycle late | A write of `GAP` reaches the transmitter demand in the fourth cycle after its access cycle, one cycle later than the interface document's section "Requests that meet" gives. `grant_gap_cycle` checks it to the cycle and fails, so it stands in the known-issues list. Every other row of that section names the test that reaches it, and two rows that the ports cannot meet as such say why. |
-| Open-simulator build time | The open simulator inlines every test and helper task of the top-level testbench into one process, so each top-level build is one C++ unit of some 27 MB that takes about 11 minutes to compile. On eight cores CI took 51 min 5 s (321 CPU-minutes): lint 5 s, design check under 1 s, `make test` 1,255 s, `make coverage` 1,565 s, proofs 32 s, mutants 206 s. That is over the half-hour aim, and on two cores it would exceed the 120-minute CI limit. Cutting it needs a testbench whose helper tasks the open simulator can keep out of line, which means restructuring how the tests reach the testbench's state. |
+| CI time | The open simulator used to copy every test and helper task of the top-level testbench into each of its call sites, so a top-level build was some 43 MB of C++ and took 24 CPU-minutes to compile. The tests and shared sequences are now methods of one class, and the default coverage build is about 9 MB and compiles in about 1.5 minutes on two jobs. The aim of 30 minutes on eight cores and 75 minutes on two is still not shown to be met: the long sleep runs dominate. In a clean-clone run on eight cores that other jobs loaded about four times over, `make test` took 2,722 s (5,250 CPU-seconds), and `sleep_watchful_wander` took 1,383 s in the team simulator and over 30 minutes in the open simulator, where `make coverage` stopped it at its wall-clock limit, since raised to two hours. No run on an idle machine or held to two cores was made on the current main. |
 
 ## Rubellite-DBA
 
