@@ -92,12 +92,12 @@ test:
 	  python3 dv/scripts/run_regress.py --block dba --list dv/tests/cases/dba_regress.list \
 	  --known dv/tests/cases/dba_known_issues.list --simulator $(SIM) --out $(OUT)/test-dba-$(SIM) \
 	  --jobs $(JOBS) \
-	  --only '$(ONLY)' --allow-empty || status=1; \
+	  --only '$(ONLY)' $(if $(ONLY),--allow-empty) || status=1; \
 	echo "allocation engine, random initial state"; \
 	SIM_COMPILE='$(VERILATOR_DBA_COMPILE)' SIM_RUN='$(VERILATOR_RUN)' \
 	  python3 dv/scripts/run_regress.py --block dba --list dv/tests/cases/dba_random_init.list \
 	  --known dv/tests/cases/dba_known_issues.list --simulator verilator --out $(OUT)/test-dba-verilator \
-	  --jobs $(JOBS) --only '$(ONLY)' --allow-empty --reuse || status=1; \
+	  --jobs $(JOBS) --only '$(ONLY)' $(if $(ONLY),--allow-empty) --reuse || status=1; \
 	exit $$status
 
 # Line, branch and cover-point coverage of the RTL over the regression list and
