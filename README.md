@@ -117,6 +117,11 @@ otherwise.
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
+The rows for coverage, synthesis, layout, equivalence, mutants and the
+netlists were measured on the release 1.0 RTL. The estimator start and the
+negotiation hand-over have changed since, and those targets have not been run
+again on the current RTL; the other rows were.
+
 The top-level 200 ms sleeps run the middle of each receiver-off interval on a
 main clock slowed 64 times, to keep the suite short. The design keeps no time on
 main cycles across the interval.
@@ -146,6 +151,7 @@ them without failing.
 | Endpoints near the clock | Timing is met at both corners. The worst routed main-clock setup path between registers has 245.1 ps of slack (`make pnr`), but 18 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 98.1 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would take the input delay off these paths, but it moves the reset timing of every port, so it was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | GAP write one cycle late | A write of `GAP` reaches the transmitter demand in the fourth cycle after its access cycle, one cycle later than the interface document's section "Requests that meet" gives. `grant_gap_cycle` checks it to the cycle and fails, so it stands in the known-issues list. Every other row of that section names the test that reaches it, and two rows that the ports cannot meet as such say why. |
+| Figures not rerun | Coverage, `make synth`, `make pnr`, `make equiv`, `make gatesim` and the controller's mutants were not run again after the estimator and negotiation changes, so their figures are those of the release 1.0 RTL. |
 | CI time | The open simulator used to copy every test and helper task of the top-level testbench into each of its call sites, so a top-level build was some 43 MB of C++ and took 24 CPU-minutes to compile. The tests and shared sequences are now methods of one class, and the default coverage build is about 9 MB and compiles in about 1.5 minutes on two jobs. The aim of 30 minutes on eight cores and 75 minutes on two is still not shown to be met: the long sleep runs dominate. In a clean-clone run on eight cores that other jobs loaded about four times over, `make test` took 2,722 s (5,250 CPU-seconds), and `sleep_watchful_wander` took 1,383 s in the team simulator and over 30 minutes in the open simulator, where `make coverage` stopped it at its wall-clock limit, since raised to two hours. No run on an idle machine or held to two cores was made on the current main. |
 
 ## Rubellite-DBA
