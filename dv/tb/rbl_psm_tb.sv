@@ -874,11 +874,15 @@ module rbl_psm_tb
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     if ($test$plusargs("NOMODEL")) model_on = 1'b0;
+
+    // The class is made before the seed is set, because making an object draws
+    // from this process's generator in the team's simulator, and the tests
+    // should see the same values as before they became methods
+    tests = new();
     void'($urandom(seed));
     $display("test %s seed %0d build %0d", test_name, seed, BUILD);
     #1;
     known = 1'b0;
-    tests = new();
     tests.run_control_test(test_name, known);
     if (!known) tests.run_sleep_test(test_name, known);
     if (!known) tests.run_grant_test(test_name, known);

@@ -754,7 +754,9 @@ task automatic port_traffic();
     wait_cycles(20 + $urandom % 400);
     if (!port_traffic_on) break;
     case ($urandom % 6)
-      0, 1: if (port_grants_on && u_grant.quiet() && signed'(port_next_start - local_time) < 60_000) begin
+      // Two queue entries stay free for the offers across a reset
+      0, 1: if (port_grants_on && u_grant.quiet() && signed'(port_next_start - local_time) < 60_000 &&
+                rbl_psm_grant_model_stat(gm, GM_ST_OPEN) < GRANT_DEPTH - 2) begin
         logic [TIME_W-1:0] start;
         start = port_next_start;
         if (signed'(start - local_time) < 2_000) start = local_time + 32'(2_000 + $urandom % 40_000);
