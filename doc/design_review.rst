@@ -321,11 +321,12 @@ Findings
        in which each reset is first seen released.
      - ``ctl_powerup_*``, ``ctl_reset_ports_sleep`` in ``make coverage``
    * - C15
-     - The estimator's second in-sync frame strobe after a start reported an
-       error of about 4 sleep ticks and was rejected as an outlier, because
-       the prediction after a reset started from the time of the reset rather
-       than from the first tick's stamp.
-     - medium
+     - After a reset the estimator's prediction started at 0 while the stamps
+       carry the local time, so the first strobe it took (a reload, usually
+       the second in-sync strobe at the port) reported in ``EST_ERR`` the time
+       from the reset to the first tick, some 4 sleep ticks, and classified it
+       as over the threshold. Nothing was counted.
+     - low
      - The prediction starts at the first tick's stamp after a reset, and the
        specification states the reload.
      - ``unit_estimator_restart_pos``, ``unit_estimator_restart_neg``,

@@ -537,8 +537,8 @@ Request port
      - They cannot meet. There is one event per cycle, and each acts in order
        of arrival.
    * - A new engine request while one is pending or in flight
-     - The pending request is replaced. A request of another type than the one
-       in flight supersedes it.
+     - The pending request is replaced, and the new request supersedes the one
+       in flight. The engine never asks again for the type it has in flight.
    * - Acknowledgment in the cycle a retry interval expires
      - The acknowledgment wins. No retry or failure is counted.
    * - Acknowledgment in the cycle a new request supersedes the one in flight
