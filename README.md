@@ -101,7 +101,7 @@ otherwise.
 | Wake decision in 6 cycles or fewer | 4 cycles worst (traffic, urgent class, sleep-allow off, mode withdrawn, operational state lost), 3 (forced wake, software wake, power saving disabled) | `make test`, `ctl_wake_doze` (three builds) |
 | The same for the stopped oscillator, from the watchdog threshold | 3 cycles in asleep, listen, watch-off and during an arm transfer, in all three builds | `make test`, `sleep_osc_stop_wake` (three builds), `ctl_wake_sleep` |
 | The same for the other causes in the receiver-off states | 3 (forced), 4 (traffic), 5 (timed wake and sleep-domain reset, from the oscillator edge) | `make test`, `ctl_wake_sleep` |
-| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,292 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap and in the directed grant tests | `make test`, `grant_train`, `grant_time_wrap` |
+| Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,262 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap and in the directed grant tests | `make test`, `grant_train`, `grant_time_wrap` |
 | Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.411 ppm and −0.012 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
 | Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error | `make test`, `unit_timebase_core_sweep_200ms` |
 | The same at the top level, 200 ms sleeps at the extreme offsets | −9.3 cycles (+150 ppm) and −0.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
