@@ -482,6 +482,21 @@ task automatic test_retry_exhausted();
   expect_counter(CNT_REQ_RETRY, 4, "retries");
   expect_counter(CNT_REQ_FAIL, 2, "failures");
   reg_check(ADDR_IRQ_STATUS);
+
+  // watch request failure in watch-aware
+  reg_write(ADDR_T_HOLD, 32'd0);
+  u_olt.ignore_next[REQ_WATCH] = 3;
+  olt_allow(3'b100);
+  reg_write(ADDR_CTRL, ctrl_value(1'b1, MODE_WATCH));
+  restart_hold();
+  wait_state(ST_WATCH_AWARE, 4 * FRAME_CYCLES, "watch-aware");
+  wait (u_olt.ignore_next[REQ_WATCH] == 0);
+  wait_cycles(2 * FRAME_CYCLES);
+  check(rbl_psm_model_cause(model) == CAUSE_REQ_FAIL, "the failed watch request is the recorded cause");
+  check(u_olt.sent_count[REQ_WATCH] >= 3, "watch request sent once and retried twice");
+  reg_check(ADDR_CAUSE);
+  expect_counter(CNT_REQ_RETRY, 6, "retries");
+  expect_counter(CNT_REQ_FAIL, 3, "failures");
   finish_control_test();
 endtask
 
