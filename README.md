@@ -154,7 +154,7 @@ them without failing.
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | GAP write one cycle late | A write of `GAP` reaches the transmitter demand in the fourth cycle after its access cycle, one cycle later than the interface document's section "Requests that meet" gives. `grant_gap_cycle` checks it to the cycle and fails, so it stands in the known-issues list. Every other row of that section names the test that reaches it, and two rows that the ports cannot meet as such say why. |
 | Figures not rerun | Coverage, `make synth`, `make pnr`, `make equiv`, `make gatesim` and the controller's mutants were not run again after the estimator and negotiation changes, so their figures are those of the release 1.0 RTL. |
-| CI time | The controller's part of CI should take at most 20 minutes on eight cores and 50 on two, so that the allocation engine has a third of the budget. It does not yet. The testbench's tests and shared sequences are now methods of one class, which the open simulator compiles once each, where it used to copy every task into each call site. The default coverage build went from 48.3 MB of C++ and 1,810 CPU-seconds of compile to 6.0 MB and 191 CPU-seconds, with gate optimization and `-O2` back on. The runs themselves now dominate. On a clean clone on eight cores, with other jobs loading the machine two to four times over (load average 13 to 34), the controller's steps took: lint 13 s (11 CPU-seconds, the allocation engine's builds included), design check 1 s, `make test` 2,722 s (5,431 CPU-seconds), `make coverage` 3,175 s (9,371), proofs 90 s (102) and mutants 109 s (457), 102 minutes and 256 CPU-minutes in all. Two coverage runs failed there and have been fixed since: `sleep_watchful_wander` ran into the 30-minute wall-clock limit of a run, now two hours (it took 1,599 s alone), and the reset tests' grant traffic filled the queue of the minimum build. With those runs and `ctl_retry_exhausted`'s failed watch request added, the release RTL's figures are 784 of 797 lines, 605 of 620 branches and 53 of 53 cover points. The release took 51 minutes and 321 CPU-minutes. Held to two cores with two jobs, the same steps took 171 minutes and 248 CPU-minutes, past the 120-minute CI limit: lint 64 s, design check 5 s, `make test` 5,175 s (4,925 CPU-seconds) under the same load, `make coverage` 4,707 s (9,343) with the machine otherwise quiet, proofs 65 s and mutants 260 s. The sleep runs are the largest part in both simulators: `sleep_watchful_wander` takes 636 CPU-seconds in the open simulator, whose coverage build also spends about a fifth of its time in the assertion-control calls of the cover points and assertions. |
+| CI time | The controller's part of CI should take at most 20 minutes on eight cores and 50 on two, so that the allocation engine has a third of the budget. It does not yet. The testbench's tests and shared sequences are now methods of one class, which the open simulator compiles once each, where it used to copy every task into each call site. The default coverage build went from 48.3 MB of C++ and 1,810 CPU-seconds of compile to 6.0 MB and 191 CPU-seconds, with gate optimization and `-O2` back on. The runs themselves now dominate. On a clean clone on eight cores, with other jobs loading the machine two to four times over (load average 13 to 34), the controller's steps took: lint 13 s (11 CPU-seconds, the allocation engine's builds included), design check 1 s, `make test` 2,722 s (5,431 CPU-seconds), `make coverage` 3,175 s (9,371), proofs 90 s (102) and mutants 109 s (457), 102 minutes and 256 CPU-minutes in all. Two coverage runs failed there and have been fixed since: `sleep_watchful_wander` ran into the 30-minute wall-clock limit of a run, now two hours (it took 1,599 s alone), and the reset tests' grant traffic filled the queue of the minimum build. Mutant d1m02 survived in both runs, because making the test class after the seed had moved the team simulator's random values, which is fixed as well. With those runs and `ctl_retry_exhausted`'s failed watch request added, the release RTL's figures are 784 of 797 lines, 605 of 620 branches and 53 of 53 cover points. The release took 51 minutes and 321 CPU-minutes. Held to two cores with two jobs, the same steps took 171 minutes and 248 CPU-minutes, past the 120-minute CI limit: lint 64 s, design check 5 s, `make test` 5,175 s (4,925 CPU-seconds) under the same load, `make coverage` 4,707 s (9,343) with the machine otherwise quiet, proofs 65 s and mutants 260 s. The sleep runs are the largest part in both simulators: `sleep_watchful_wander` takes 636 CPU-seconds in the open simulator, whose coverage build also spends about a fifth of its time in the assertion-control calls of the cover points and assertions. |
 
 ## Rubellite-DBA
 
