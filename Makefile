@@ -16,17 +16,20 @@ DBA_LINT_WAIVERS = rtl/lint/waivers_dba.vlt
 
 # Open simulator for coverage and as the second simulator. The testbench
 # files count no coverage (dv/coverage/testbench.vlt), which also saves the
-# counter updates of every testbench line on every cycle.
+# counter updates of every testbench line on every cycle. Link-time
+# optimization costs about a sixth more compile time and takes about a third
+# off a long run.
 VERILATOR_JOBS ?= 2
+VERILATOR_OPT = -CFLAGS -O2 -CFLAGS -flto=$(VERILATOR_JOBS) -LDFLAGS -flto=$(VERILATOR_JOBS) -LDFLAGS -O2
 VERILATOR_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ps/1fs dv/coverage/testbench.vlt -F rtl/rbl_psm.f -F dv/tb/{bench}.f \
-	$(abspath $(TB_C_SOURCES)) --x-assign fast -CFLAGS -O2 --top-module {bench} {params} \
+	$(abspath $(TB_C_SOURCES)) --x-assign fast $(VERILATOR_OPT) --top-module {bench} {params} \
 	-Mdir {work}/obj -o sim -j $(VERILATOR_JOBS) $(VERILATOR_EXTRA)
 VERILATOR_RUN = {work}/obj/sim +TEST={test} +SEED={seed} +verilator+seed+{seed} \
 	+verilator+rand+reset+2
 VERILATOR_DBA_COMPILE = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ps/1fs -F rtl/rbl_dba.f -F dv/tb/{bench}.f $(abspath $(DBA_TB_C_SOURCES)) \
-	--x-assign fast -CFLAGS -O2 --top-module {bench} {params} -Mdir {work}/obj -o sim \
+	--x-assign fast $(VERILATOR_OPT) --top-module {bench} {params} -Mdir {work}/obj -o sim \
 	-j $(VERILATOR_JOBS) $(VERILATOR_EXTRA)
 
 ifeq ($(SIM),verilator)
