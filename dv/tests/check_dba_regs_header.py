@@ -3,9 +3,11 @@
 
 import argparse
 import re
-import subprocess
 import sys
 from pathlib import Path
+
+import regs_header_check as harness
+from regs_header_check import fail
 
 ROOT = Path(__file__).resolve().parents[2]
 PREFIX = "RBL_DBA_"
@@ -115,22 +117,6 @@ DOC_CONFIG_WORDS = {
     2: ["CFG2_ASSURED_RATE", "CFG2_MAX_RATE"],
     3: ["CFG3_ASSURED_BUCKET", "CFG3_MAX_BUCKET"],
 }
-
-
-def fail(message):
-    print(f"FAIL: {message}")
-    sys.exit(1)
-
-
-def package_names(text):
-    names = []
-    for match in re.finditer(r"localparam\b[^;=]*?\b(\w+)\s*=", text):
-        if PKG_NAME.match(match.group(1)):
-            names.append(match.group(1))
-    for match in re.finditer(r"typedef\s+enum\b[^{]*\{([^}]*)\}\s*(\w+)\s*;", text):
-        if match.group(2) in PKG_ENUMS:
-            names += re.findall(r"(\w+)\s*=", match.group(1))
-    return names
 
 
 def simple_tables(text):
@@ -258,86 +244,11 @@ def header_macros(text):
 
 
 def write_sources(out, header, pkg_checks, doc_expect):
-    c_lines = [
-        "/* Written by check_dba_regs_header.py */",
-        "#include <stdio.h>",
-        "#include <string.h>",
-        f'#include "{header.name}"',
-        "",
-        "struct entry {",
-        "  const char *name;",
-        "  unsigned long long value;",
-        "  unsigned long long expect;",
-        "  int seen;",
-        "};",
-        "",
-        "static struct entry pkg_entries[] = {",
-    ]
-    for name, _ in pkg_checks:
-        c_lines.append(f'  {{"{PREFIX}{name}", (unsigned long long)({PREFIX}{name}), 0ull, 0}},')
-    c_lines += ["};", "", "static const struct entry doc_entries[] = {"]
-    for name, value in doc_expect.items():
-        c_lines.append(f'  {{"{PREFIX}{name}", (unsigned long long)({PREFIX}{name}), {value}ull, 0}},')
-    c_lines += [
-        "};",
-        "",
-        "#define COUNT(a) (sizeof(a) / sizeof((a)[0]))",
-        "",
-        "#ifdef __cplusplus",
-        'extern "C" {',
-        "#endif",
-        "",
-        "int hdr_check(const char *name, unsigned long long value) {",
-        "  size_t i;",
-        "  for (i = 0; i < COUNT(pkg_entries); i++) {",
-        "    if (strcmp(pkg_entries[i].name, name) == 0) {",
-        "      pkg_entries[i].seen++;",
-        "      if (pkg_entries[i].value != value) {",
-        '        printf("MISMATCH %s: header 0x%llx, package 0x%llx\\n", name,',
-        "               pkg_entries[i].value, value);",
-        "        return 1;",
-        "      }",
-        "      return 0;",
-        "    }",
-        "  }",
-        '  printf("MISSING %s\\n", name);',
-        "  return 1;",
-        "}",
-        "",
-        "int hdr_finish(void) {",
-        "  int failures = 0;",
-        "  size_t i;",
-        "  for (i = 0; i < COUNT(pkg_entries); i++) {",
-        "    if (pkg_entries[i].seen != 1) {",
-        '      printf("UNCHECKED %s\\n", pkg_entries[i].name);',
-        "      failures++;",
-        "    }",
-        "  }",
-        "  for (i = 0; i < COUNT(doc_entries); i++) {",
-        "    if (doc_entries[i].value != doc_entries[i].expect) {",
-        '      printf("MISMATCH %s: header 0x%llx, interface document 0x%llx\\n",',
-        "             doc_entries[i].name, doc_entries[i].value, doc_entries[i].expect);",
-        "      failures++;",
-        "    }",
-        "  }",
-        '  printf("%u package and %u document values compared\\n",',
-        "         (unsigned)COUNT(pkg_entries), (unsigned)COUNT(doc_entries));",
-        "  return failures;",
-        "}",
-        "",
-        "#ifdef __cplusplus",
-        "}",
-        "#endif",
-    ]
-    (out / "dba_regs_header_check.c").write_text("\n".join(c_lines) + "\n")
+    (out / "dba_regs_header_check.c").write_text(harness.c_source(
+        "check_dba_regs_header.py", header, PREFIX, [name for name, _ in pkg_checks], doc_expect))
 
-    sv_lines = [
-        "// Written by check_dba_regs_header.py",
-        "module dba_regs_header_check;",
+    declarations = [
         "  import rbl_dba_pkg::*;",
-        '  import "DPI-C" function int hdr_check(input string name, input longint unsigned value);',
-        '  import "DPI-C" function int hdr_finish();',
-        "",
         "  // Data word and lowest bit of a config field set to ones in an empty entry",
         "  function automatic longint unsigned word_of(input config_t entry, input int word);",
         "    return 64'((CONFIG_W'(entry) >> (32 * word)) & 32'hFFFF_FFFF);",
@@ -348,41 +259,22 @@ def write_sources(out, header, pkg_checks, doc_expect):
         "    return 64;",
         "  endfunction",
         "",
-        "  int failures = 0;",
         "  config_t entry;",
-        "",
-        "  initial begin",
     ]
+    checks = []
     for name, expr in pkg_checks:
         if expr.startswith("config:"):
             _, field, word = expr.split(":")
-            sv_lines.append(f"    entry = '0;")
-            sv_lines.append(f"    entry.{field} = type(entry.{field})'('1);")
+            checks.append("    entry = '0;")
+            checks.append(f"    entry.{field} = type(entry.{field})'('1);")
             value = f"word_of(entry, {word})"
             if name.endswith("_SHIFT"):
                 value = f"lowest({value})"
-            sv_lines.append(f'    failures += hdr_check("{PREFIX}{name}", {value});')
+            checks.append(f'    failures += hdr_check("{PREFIX}{name}", {value});')
         else:
-            sv_lines.append(f'    failures += hdr_check("{PREFIX}{name}", 64\'({expr}));')
-    sv_lines += [
-        "    failures += hdr_finish();",
-        "    if (failures != 0) begin",
-        '      $display("FAIL: %0d header values differ", failures);',
-        "      $fatal(1);",
-        "    end",
-        '    $display("PASS: the register header matches the package and the interface document");',
-        "    $finish;",
-        "  end",
-        "endmodule",
-    ]
-    (out / "dba_regs_header_check.sv").write_text("\n".join(sv_lines) + "\n")
-
-
-def run(command, show_failure=True):
-    result = subprocess.run(command, text=True, capture_output=True)
-    if result.returncode != 0 and show_failure:
-        print(result.stdout + result.stderr)
-    return result
+            checks.append(f'    failures += hdr_check("{PREFIX}{name}", 64\'({expr}));')
+    (out / "dba_regs_header_check.sv").write_text(harness.sv_source(
+        "check_dba_regs_header.py", "dba_regs_header_check", checks, declarations))
 
 
 def main():
@@ -396,7 +288,8 @@ def main():
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    pkg_checks = [(name, name) for name in package_names(args.package.read_text())]
+    pkg_checks = [(name, name) for name in
+                  harness.package_names(args.package.read_text(), PKG_NAME, PKG_ENUMS)]
     pkg_checks += list(PKG_FIELDS.items())
     for name, field, word in CONFIG_FIELDS:
         pkg_checks.append((f"{name}_SHIFT", f"config:{field}:{word}"))
@@ -422,19 +315,8 @@ def main():
 
     write_sources(out, header, pkg_checks, doc_expect)
 
-    # The header must be plain C99
-    strict = run(["gcc", "-std=c99", "-pedantic", "-Wall", "-Wextra", "-Werror", "-fsyntax-only",
-                  "-I", str(header.parent), str(out / "dba_regs_header_check.c")])
-    if strict.returncode != 0:
-        fail("the header does not compile as C99")
-
-    build = run(["verilator", "--binary", "-Wno-fatal", "--top-module", "dba_regs_header_check",
-                 "-CFLAGS", f"-I{header.parent}", "-Mdir", str(out / "obj"), "-o", "check",
-                 "-j", "2", str(args.package.resolve()), str(out / "dba_regs_header_check.sv"),
-                 str(out / "dba_regs_header_check.c")])
-    if build.returncode != 0:
-        fail("the check did not build")
-    check = run([str(out / "obj" / "check")], show_failure=False)
+    binary = harness.build(out, header, args.package, "dba_regs_header_check")
+    check = harness.run([str(binary)], show_failure=False)
     print((check.stdout + check.stderr).strip())
     if check.returncode != 0 or "PASS:" not in check.stdout:
         return 1
