@@ -66,6 +66,10 @@ class rbl_dba_env;
   int outcome_count[4];
   int last_outcome;
   longint last_frame_cycle;
+  // Publish cycle of the build in flight where a test has measured it, else
+  // -1. The build still runs in that cycle.
+  longint publish_cycle;
+  longint apb_write_cycle;
   int frame_words_now;
   int frame_words_of_build[$];
   int expected_seq;
@@ -118,6 +122,8 @@ class rbl_dba_env;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     last_outcome = FS_IGNORED;
     last_frame_cycle = 0;
+    publish_cycle = -1;
+    apb_write_cycle = 0;
     frame_words_now = RESET_FRAME_WORDS;
     expected_seq = 0;
     map_frame_words = 0;
@@ -221,6 +227,7 @@ class rbl_dba_env;
         reading_records.delete();
         build_in_flight = 1'b0;
         measure_build = 1'b0;
+        publish_cycle = -1;
         command_may_be_busy = 1'b0;
         frame_words_of_build.delete();
         fifo_bound = 0;
@@ -253,6 +260,7 @@ class rbl_dba_env;
     if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1 &&
         vif.pslverr !== 1'b1) begin
       rbl_dba_model_apb_write(model, int'(vif.paddr), vif.pwdata, int'(vif.pstrb));
+      apb_write_cycle = now;
       note_write(vif.paddr, vif.pwdata, vif.pstrb);
     end
     if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1) begin
@@ -276,6 +284,7 @@ class rbl_dba_env;
     if (vif.frame_start === 1'b1) begin
       bit running;
       running = build_in_flight && now - built_cycle <= build_allowed;
+      if (build_in_flight && publish_cycle > built_cycle) running = now <= publish_cycle;
       last_outcome = rbl_dba_model_frame_start(model, int'(running));
       outcome_count[last_outcome]++;
       case (last_outcome)
@@ -296,6 +305,7 @@ class rbl_dba_env;
       if (last_outcome == FS_BUILT) begin
         build_in_flight = 1'b1;
         built_cycle = now;
+        publish_cycle = -1;
         // Each report still waiting adds two cycles to the bound
         build_allowed = longint'(build_bound) + 2 * longint'(fifo_bound);
         if (fifo_bound > waiting_worst) waiting_worst = fifo_bound;
