@@ -553,6 +553,11 @@ module rbl_psm_engine
   wake_counted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_ev_wake != '0) |-> (state_r == ST_ACTIVE_HELD) && o_send_valid);
+
+  // The grant hold covers every cycle of a burst, so a burst never starts
+  // without a queued grant
+  burst_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst |-> i_grant_hold);
 `endif
 
 endmodule

@@ -868,6 +868,15 @@ module rbl_psm_timebase_main
         o_arm_valid
       }
   ));
+
+  // The engine asks for an arm only while none is in progress here, and only
+  // once our flag is up
+  a_arm_req_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arm_req |-> (arm_state_r == ARM_IDLE) && !pend_r && !busy_r);
+
+  a_arm_req_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_req |-> up_r);
 `endif
 
 endmodule
