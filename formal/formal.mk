@@ -9,7 +9,10 @@ FORMAL_RUNS := \
 	forced.prove forced.cover \
 	progress.prove progress.cover \
 	negotiation.prove negotiation.fair negotiation.cover \
-	handover.prove handover.cover
+	handover.prove handover.cover \
+	arm_idle.prove arm_idle.cover \
+	burst_hold.prove burst_hold.cover \
+	arm_link.prove arm_link.cover
 
 # abc hangs with a long temporary path, so the proofs use /tmp
 FORMAL_SBY = cd formal && TMPDIR=/tmp sby -f
