@@ -258,17 +258,23 @@ test checks each row. The rows checked last name their test. Checked to the
 cycle, the ``GAP`` row is one cycle off: the demand takes the new value from
 the fourth cycle after the access cycle (``grant_gap_cycle``, a known issue).
 
-Two rows cannot be met as such from the ports. The engine asks for an arm
-only while no arm transfer is in progress, so a new arm request never meets
-one in progress (``pair_arm_given_up`` runs the nearest case, a record that
-ends while the first transfer crosses). A burst starts only for a record that
-is queued, so an arm ready in the cycle a burst starts always meets a queued
-grant as well (``pair_arm_given_up`` runs a burst across the arm becoming
-ready). An arm request while the link is not up cannot happen either, because
-without the link the estimator never locks. An arm request while the sleep
-domain is down, and a snapshot taken as the core sees the main flag fall, are
-met by their tests, but the ports show the same outcome as a sleep reset
-during the transfer and a reset between snapshots.
+Two rows cannot be met as such from the ports. The engine asks for an arm only
+while no arm is in progress in the timebase, so a new arm request never meets
+one in progress. The ``arm_idle`` proof shows that no arm request comes while
+an earlier one waits, is worked out or crosses, or while the busy flag is
+high, and ``pair_arm_given_up`` runs the nearest case, a record that ends
+while the first transfer crosses. The grant hold that the engine reads as a
+queued grant is high in every cycle of a burst, so an arm ready in the cycle a
+burst starts always meets a queued grant as well (the ``burst_hold`` proof).
+This also covers a record decided straight from its check stage, whose burst
+starts after it has left the queue. ``pair_arm_given_up`` runs a burst across
+the arm becoming ready. An arm request before the link has first come up after
+a main reset cannot happen either, because until the main side of the timebase
+raises its flag no tick reaches the estimator, the estimator never locks, and
+the engine stays out of cyclic and watchful sleep (the ``arm_link`` proof). An
+arm request while the sleep domain is down, and a snapshot taken as the core
+sees the main flag fall, are met by their tests, but the ports show the same
+outcome as a sleep reset during the transfer and a reset between snapshots.
 
 A counter event or interrupt cause pulses in the cycle the specification
 gives for it: a wake or entry in the first cycle of the new state, a
