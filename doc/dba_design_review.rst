@@ -163,7 +163,8 @@ Findings
      - low
      - The build still counts as running in its publish cycle, so that frame
        start is an overrun.
-     - not yet tested: the overrun tests aim 1 to 16 cycles into a build
+     - ``dba_frame_at_publish`` (frame starts a cycle before, in and after the
+       publish cycle, which the test finds from the map cause)
    * - D18
      - The specification and the interface named the report and ONU-event
        ready ports differently.
@@ -173,6 +174,4 @@ Findings
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the
-layout proof runs in ``make formal``. D17 has no test yet, because the
-testbench aims its overruns a few cycles into a build rather than at the
-publish cycle.
+layout proof runs in ``make formal``.

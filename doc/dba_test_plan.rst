@@ -52,7 +52,23 @@ frame start, then the map beats taken at the edge before. The model is told
 whether a build is still running at a frame start from the specification's
 bound: a build is taken to run until its map is first offered, or until
 ``24 * NUM_ALLOC + 512 + 2 * R`` cycles have passed, where ``R`` is the
-testbench's upper bound of reports still waiting in the FIFO.
+testbench's upper bound of reports still waiting in the FIFO. A test that has
+measured the publish cycle of the build in flight tells the model that instead:
+the build runs up to and including that cycle.
+
+The publish cycle is taken from the ports. It is the cycle that raises the map
+cause, found from the interface's rule that a cause cleared in the cycle it is
+raised stays set: the tests clear ``IRQ_MAP`` in builds of the same tables at
+successive cycles and take the last clear that leaves the cause set. The
+tables alternate two slots a cycle, and a build can be a cycle longer or
+shorter with the parity of its frame start cycle, so the frame starts of such
+a test keep one parity at a time. In the design the cycle found this way is
+``BUILD_LAST - 1`` cycles after the frame start, so ``BUILD_LAST`` counts the
+frame start cycle and the publish cycle both. The specification's "counted
+from the frame start cycle to the cycle in which the map is published" allows
+this count. The tests accept a publish cycle ``BUILD_LAST - 1`` or
+``BUILD_LAST`` cycles after the frame start and aim at the one the cause
+gives.
 
 Checks in every test
 --------------------
@@ -136,6 +152,27 @@ Test                           What it checks
                                in the next cycle (built). A framer that takes
                                three frames a map. A frame start a few cycles
                                into a build (overrun).
+``dba_frame_at_publish``       With an empty table and then with traffic, and for
+                               frame starts in even and in odd cycles: the
+                               publish cycle found as above, then frame starts
+                               aimed one cycle before it, in it and one cycle
+                               after it. The first two are overruns
+                               (``CNT_OVERRUNS`` and the overrun cause, no map
+                               started, the build's map published and read), the
+                               third starts a build. Each aimed build's
+                               ``BUILD_LAST`` equals that of the probes, and
+                               ``o_onu_ready`` is low in the publish cycle.
+``dba_count_at_publish``       A ``CNT_MAPS`` clear a cycle before the publish
+                               cycle leaves the map counted, one in the publish
+                               cycle or after it does not (the interface's rule
+                               for a counter write and its event)
+``dba_overrun_cycle``          An overrun 8 to 23 cycles into a build, with a
+                               ``CNT_OVERRUNS`` clear a cycle before, in and after
+                               its frame start cycle, and an overrun cause clear
+                               in it and in the two cycles after it: the count
+                               and the cause belong to the frame start cycle.
+                               Then ``o_irq`` from the overrun cause alone
+                               against the model at every edge.
 ``dba_reset_mid_build``        Resets at the start, middle and end of a build and
                                while the framer is in the middle of a map, each
                                followed by an APB read, a report, an ONU event, a
@@ -245,7 +282,9 @@ Cover point                     Test that aims at it
 ``frame_start_built``           every test
 ``frame_start_ignored``         ``dba_init_walk``, ``dba_reset_mid_build``
 ``frame_start_skipped``         ``dba_slow_framer``
-``frame_start_overrun``         ``dba_slow_framer``
+``frame_start_overrun``         ``dba_slow_framer``, ``dba_frame_at_publish``,
+                                ``dba_overrun_cycle``
+``frame_start_at_publish``      ``dba_frame_at_publish``
 ``frame_start_with_last_beat``  ``dba_slow_framer``
 ``frame_start_with_report``     ``dba_soak``
 ``frame_start_with_onu_event``  ``dba_soak``
@@ -263,5 +302,8 @@ The testbench takes the parameters ``NUM_ALLOC``, ``NUM_ONU``,
 ``+SEED=<n>``, ``+MAPS=<n>`` (maps of the tests that run a fixed number) and
 ``+TRACE`` (frame starts and beats). The regression list
 ``dv/tests/cases/dba_regress.list`` runs every test in the three builds, and
-the soak with a second seed. Runs that fail and are known stand in
-``dv/tests/cases/dba_known_issues.list``.
+the soak with a second seed. ``dv/tests/cases/dba_random_init.list`` runs
+``dba_soak``, ``dba_reset_mid_build``, ``dba_reports_line_rate`` and
+``dba_init_walk`` in the open simulator with every register starting from a
+random value, once in each of the three builds. Runs that fail and are known
+stand in ``dv/tests/cases/dba_known_issues.list``.
