@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS rbl_dba_pkg.sv rbl_dba_macro_pkg.sv rbl_dba_ram_1p.sv rbl_dba_frame.sv rbl_dba_map_out.sv rbl_dba_formal_buffer.sv --top rbl_dba_formal_buffer
+read_slang -DSYNTHESIS rbl_dba_pkg.sv rbl_dba_macro_pkg.sv rbl_dba_ram_row_select.sv rbl_dba_ram_1p.sv rbl_dba_frame.sv rbl_dba_map_out.sv rbl_dba_formal_buffer.sv --top rbl_dba_formal_buffer
 prep -top rbl_dba_formal_buffer
 memory_map
 setundef -undriven -zero w:$memory*
@@ -25,6 +25,7 @@ check -assert
 [files]
 ../rtl/rbl_dba_pkg.sv
 ../rtl/rbl_dba_macro_pkg.sv
+../rtl/rbl_dba_ram_row_select.sv
 ../rtl/rbl_dba_ram_1p.sv
 ../rtl/rbl_dba_frame.sv
 ../rtl/rbl_dba_map_out.sv

@@ -15,13 +15,14 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS rbl_dba_pkg.sv rbl_dba_macro_pkg.sv rbl_dba_ram_1r1w.sv rbl_dba_report.sv rbl_dba_formal_report.sv --top rbl_dba_formal_report
+read_slang -DSYNTHESIS rbl_dba_pkg.sv rbl_dba_macro_pkg.sv rbl_dba_ram_row_select.sv rbl_dba_ram_1r1w.sv rbl_dba_report.sv rbl_dba_formal_report.sv --top rbl_dba_formal_report
 prep -top rbl_dba_formal_report
 check -assert
 
 [files]
 ../rtl/rbl_dba_pkg.sv
 ../rtl/rbl_dba_macro_pkg.sv
+../rtl/rbl_dba_ram_row_select.sv
 ../rtl/rbl_dba_ram_1r1w.sv
 ../rtl/rbl_dba_report.sv
 rbl_dba_formal_report.sv

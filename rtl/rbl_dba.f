@@ -5,6 +5,7 @@ rbl_dba_macro_pkg.sv
 -F macros/rbl_dba_macros.f
 rbl_dba_macro_1p.sv
 rbl_dba_macro_1r1w.sv
+rbl_dba_ram_row_select.sv
 rbl_dba_ram_1p.sv
 rbl_dba_ram_1r1w.sv
 rbl_dba_frame.sv

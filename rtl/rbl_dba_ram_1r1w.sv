@@ -91,37 +91,18 @@ module rbl_dba_ram_1r1w
       end
     end
 
-    // Pad bits of the last column are never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PADDED_W-1:0] read_word;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Rows past the last one read as zero, so the select never leaves the array
-    if (ROWS > 1) begin : g_row_select
-      logic [ROW_W-1:0] read_row_r;
-      logic [(1 << ROW_W)-1:0][PADDED_W-1:0] rows_padded;
-
-      // The row select is a data path flop like the macro outputs it steers
-      always_ff @(posedge i_clk) begin
-        if (i_rd_en) begin
-          read_row_r <= rd_row;
-        end
-      end
-
-      for (genvar r = 0; r < (1 << ROW_W); r++) begin : g_pad_rows
-        if (r < ROWS) begin : g_used
-          assign rows_padded[r] = row_rd_data[r];
-        end else begin : g_empty
-          assign rows_padded[r] = '0;
-        end
-      end
-
-      assign read_word = rows_padded[read_row_r];
-    end else begin : g_single_row
-      assign read_word = row_rd_data[0];
-    end
-
-    assign o_rd_data = read_word[WIDTH-1:0];
+    rbl_dba_ram_row_select #(
+        .ROWS    (ROWS),
+        .ROW_W   (ROW_W),
+        .PADDED_W(PADDED_W),
+        .WIDTH   (WIDTH)
+    ) u_row_select (
+        .i_clk     (i_clk),
+        .i_rd_en   (i_rd_en),
+        .i_rd_row  (rd_row),
+        .i_row_data(row_rd_data),
+        .o_rd_data (o_rd_data)
+    );
   end
 
 `ifndef SYNTHESIS
