@@ -47,6 +47,7 @@ module rbl_psm_grant_sched
   localparam logic [TIME_W-1:0] TIME_ONE = 1;
   localparam logic [TIME_W-1:0] TIME_TWO = 2;
   localparam logic [TIME_W-1:0] TIME_THREE = 3;
+  localparam logic [TIME_W-1:0] TIME_FOUR = 4;
 
   localparam int QUEUE_DEPTH = GRANT_DEPTH - 1;
   localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
@@ -58,7 +59,6 @@ module rbl_psm_grant_sched
 
   // Offsets of the local time at reset, matching the register reset values
   localparam logic [OFFSET_W-1:0] RST_TURN_ON_OFFSET = OFFSET_W'(RST_GUARD) + OFFSET_W'(RST_WARMUP);
-  localparam logic [OFFSET_W-1:0] RST_GAP_OFFSET = OFFSET_W'(RST_GAP);
 
   typedef struct packed {
     logic [TIME_W-1:0] start;
@@ -93,14 +93,12 @@ module rbl_psm_grant_sched
 
   // Configuration offsets
   // Every check-stage rule takes GUARD and WARMUP as they stood two cycles
-  // before the acceptance, because the gap window needs a second register
-  // stage. A write then never splits one record's view of them.
+  // before the acceptance, because the gap window needs the turn-on window
+  // a cycle ahead. A write then never splits one record's view of them.
   logic [OFFSET_W-1:0] turn_on_offset_r;
   logic [OFFSET_W-1:0] turn_on_offset_late_r;
   logic [CYC_W-1:0] warmup_r;
   logic [CYC_W-1:0] warmup_late_r;
-  logic [OFFSET_W-1:0] gap_offset_r;
-  logic [OFFSET_W-1:0] gap_window_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,35 +106,39 @@ module rbl_psm_grant_sched
       turn_on_offset_late_r <= RST_TURN_ON_OFFSET;
       warmup_r <= RST_WARMUP;
       warmup_late_r <= RST_WARMUP;
-      gap_offset_r <= RST_GAP_OFFSET;
-      gap_window_offset_r <= RST_GAP_OFFSET + RST_TURN_ON_OFFSET;
     end else begin
       turn_on_offset_r <= OFFSET_W'(i_cfg.guard) + OFFSET_W'(i_cfg.warmup);
       turn_on_offset_late_r <= turn_on_offset_r;
       warmup_r <= i_cfg.warmup;
       warmup_late_r <= warmup_r;
-      gap_offset_r <= OFFSET_W'(i_cfg.gap);
-      gap_window_offset_r <= OFFSET_W'(i_cfg.gap) + turn_on_offset_r;
     end
   end
 
   // Each register below holds the local time of the current cycle plus a
   // fixed offset. That holds only because the local time starts at a known
   // value after reset and counts up by one, which the assertions check. The
-  // window and gap limits take the local time plus 2 from time_after_next_r,
-  // so their offsets carry no constant.
+  // limits take the local time plus 2 or 3 from time_after_next_r and
+  // time_third_r, so their offsets carry no constant.
   logic [TIME_W-1:0] time_next_r;
   logic [TIME_W-1:0] time_after_next_r;
+  logic [TIME_W-1:0] time_third_r;
   logic [TIME_W-1:0] lead_limit_r;
+  logic [TIME_W-1:0] window_ahead_r;
   logic [TIME_W-1:0] window_limit_r;
   logic [TIME_W-1:0] gap_limit_r;
   logic [TIME_W-1:0] gap_window_limit_r;
 
+  // The gap limits add GAP straight from the register block, where it is a
+  // flop, so a write reaches the demand decision in the cycle after it lands.
+  // The turn-on window is formed a cycle ahead in window_ahead_r to keep the
+  // gap window a single add.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       time_next_r <= LOCAL_TIME_START + TIME_ONE;
       time_after_next_r <= LOCAL_TIME_START + TIME_TWO;
+      time_third_r <= LOCAL_TIME_START + TIME_THREE;
       lead_limit_r <= LOCAL_TIME_START + TIME_W'(RST_WARMUP) - TIME_ONE;
+      window_ahead_r <= LOCAL_TIME_START + TIME_W'(RST_TURN_ON_OFFSET) + TIME_TWO;
       window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_TURN_ON_OFFSET) + TIME_ONE;
       gap_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_ONE;
       gap_window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET)
@@ -144,10 +146,12 @@ module rbl_psm_grant_sched
     end else begin
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
+      time_third_r <= i_local_time + TIME_FOUR;
       lead_limit_r <= i_local_time + TIME_W'(warmup_late_r);
-      window_limit_r <= time_after_next_r + TIME_W'(turn_on_offset_late_r);
-      gap_limit_r <= time_after_next_r + TIME_W'(gap_offset_r);
-      gap_window_limit_r <= time_after_next_r + TIME_W'(gap_window_offset_r);
+      window_ahead_r <= time_third_r + TIME_W'(turn_on_offset_r);
+      window_limit_r <= window_ahead_r;
+      gap_limit_r <= time_after_next_r + TIME_W'(i_cfg.gap);
+      gap_window_limit_r <= window_ahead_r + TIME_W'(i_cfg.gap);
     end
   end
 
@@ -658,7 +662,20 @@ module rbl_psm_grant_sched
   ) + TIME_ONE);
   a_time_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO);
+      time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO
+      && time_third_r == i_local_time + TIME_THREE);
+
+  // The gap limits take GAP as the register block held it a cycle before
+  logic [CYC_W-1:0] gap_before_r;
+
+  always_ff @(posedge i_clk) begin
+    gap_before_r <= i_rst_n ? i_cfg.gap : RST_GAP;
+  end
+
+  a_gap_limits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gap_limit_r == time_next_r + TIME_W'(gap_before_r)
+      && gap_window_limit_r == window_limit_r + TIME_W'(gap_before_r));
 
   // The turn-on window of a checked record agrees with its turn-on time
   a_check_window :
