@@ -38,9 +38,16 @@ module rbl_psm_framer_model
   realtime last_frame_ps = 0;
   event frame_start;
 
+  function automatic logic [NUM_DOMAINS-1:0] rx_path_mask();
+    logic [NUM_DOMAINS-1:0] mask;
+    for (int d = 0; d < NUM_DOMAINS; d++) mask[d] = kind_is_rx_path(DOMAIN_KIND[d]);
+    return mask;
+  endfunction
+
+  localparam logic [NUM_DOMAINS-1:0] RX_PATH = rx_path_mask();
+
   function automatic bit rx_path_up();
-    for (int d = 0; d < NUM_DOMAINS; d++)
-      if (kind_is_rx_path(DOMAIN_KIND[d]) && u_pmu.powered[d] !== 1'b1) return 1'b0;
+    for (int d = 0; d < NUM_DOMAINS; d++) if (RX_PATH[d] && u_pmu.powered[d] !== 1'b1) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -53,6 +60,13 @@ module rbl_psm_framer_model
     return frame0_ps + FRAME_PS * index;
   endfunction
 
+  // The frame index holds until shortly before the next frame start, so an
+  // edge before that time takes the index of the edge before it. The margin
+  // of 1 ps is far above the rounding of index_at, and a new frame0_ps
+  // always takes the full division.
+  real index_frame0_ps = 0.0;
+  real index_until_ps = 0.0;
+
   initial begin
     o_rx_sync = 1'b0;
     o_frame_sync = 1'b0;
@@ -63,7 +77,13 @@ module rbl_psm_framer_model
     longint index;
     bit up;
     cycle <= cycle + 1;
-    index = index_at($realtime);
+    if (frame0_ps == index_frame0_ps && $realtime < index_until_ps) begin
+      index = frame_index;
+    end else begin
+      index = index_at($realtime);
+      index_frame0_ps = frame0_ps;
+      index_until_ps = start_of(index + 1) - 1.0;
+    end
     up = rx_path_up() && !force_loss;
     if (!up) path_up_since = -1;
     else if (path_up_since < 0) path_up_since = cycle;

@@ -99,8 +99,10 @@ end
 
 always @(posedge clk) begin
   logic [NUM_DOMAINS-1:0] tx_req;
+  logic [NUM_DOMAINS-1:0] up_now;
   int rc;
   tx_req = pwr_req & GRANT_TX_MASK;
+  up_now = u_pmu.up_mask();
 
   if (pwr_req !== gm_req_prev) gm_pwr_change_cycle = cyc - 1;
   if ((tx_req & ~gm_req_prev) != 0) gm_tx_rise_cycle = cyc - 1;
@@ -123,7 +125,7 @@ always @(posedge clk) begin
   gm_in[GM_IN_TAG] = int'(grant_tag);
   gm_in[GM_IN_READY] = int'(grant_ready === 1'b1);
   gm_in[GM_IN_TX_ACKED] = int'((pwr_req & gm_up_d2 & GRANT_TX_MASK) === GRANT_TX_MASK);
-  gm_in[GM_IN_TX_PORT] = int'((pwr_req & u_pmu.up_mask() & GRANT_TX_MASK) === GRANT_TX_MASK);
+  gm_in[GM_IN_TX_PORT] = int'((pwr_req & up_now & GRANT_TX_MASK) === GRANT_TX_MASK);
   gm_in[GM_IN_TX_REQ] = $countones(tx_req);
   gm_in[GM_IN_STATE] = int'(state);
   gm_in[GM_IN_RX_SYNC] = int'(rx_sync === 1'b1);
@@ -141,7 +143,7 @@ always @(posedge clk) begin
   end
 
   gm_up_d2 = gm_up_d1;
-  gm_up_d1 = u_pmu.up_mask();
+  gm_up_d1 = up_now;
   gm_req_prev = tx_req | (pwr_req & ~GRANT_TX_MASK);
   gm_state_prev = state;
 end

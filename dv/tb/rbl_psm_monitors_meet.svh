@@ -35,7 +35,7 @@ initial
   end
 
 always @(posedge clk) begin
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
+  for (int d = 0; d < NUM_DOMAINS && pwr_req !== meet_req_prev; d++) begin
     if (pwr_req[d] === 1'b1 && meet_req_prev[d] !== 1'b1) meet_rise_cycle[d] = cyc - 1;
     if (pwr_req[d] === 1'b0 && meet_req_prev[d] === 1'b1) meet_fall_cycle[d] = cyc - 1;
     if (DOMAIN_KIND[d] == DK_TX && pwr_req[d] === 1'b1 && meet_req_prev[d] !== 1'b1 &&

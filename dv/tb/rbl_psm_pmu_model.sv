@@ -103,8 +103,9 @@ module rbl_psm_pmu_model #(
     join_none
   endtask
 
+  // Nothing to start while every request matches its acknowledgment
   always @(posedge i_clk) begin
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
+    for (int d = 0; d < NUM_DOMAINS && i_pwr_req !== o_pwr_ack; d++) begin
       logic level;
       level = i_pwr_req[d];
       if (busy[d] || (level !== 1'b0 && level !== 1'b1) || level == o_pwr_ack[d]) continue;

@@ -157,6 +157,7 @@ module rbl_psm_tb
   real main_seg_start_ps = 0.0;
   real main_seg_start_halves = 0.0;
   real main_halves = 0.0;
+  real main_stretch = 1.0;
   event main_ppm_changed;
 
   initial begin
@@ -166,13 +167,13 @@ module rbl_psm_tb
       ppm_now = rx_sync ? 0.0 : main_ppm_oos;
       if (ppm_now != main_ppm) begin
         main_ppm = ppm_now;
+        main_stretch = 1.0 + 1.0e-6 * main_ppm;
         main_seg_start_ps = $realtime;
         main_seg_start_halves = main_halves;
         ->main_ppm_changed;
       end
       main_halves += 1.0;
-      next_ps = main_seg_start_ps + (main_halves - main_seg_start_halves) * (MAIN_PERIOD_PS / 2.0) /
-          (1.0 + 1.0e-6 * main_ppm);
+      next_ps = main_seg_start_ps + (main_halves - main_seg_start_halves) * (MAIN_PERIOD_PS / 2.0) / main_stretch;
       /* verilator lint_off ZERODLY */
       #(next_ps - $realtime);
       /* verilator lint_on ZERODLY */
@@ -391,21 +392,42 @@ module rbl_psm_tb
     rbl_psm_model_set_option(model, 7, FRAC_WIDTH);
   end
 
+  // Occupancy words of the step. class_occ only changes by nonblocking
+  // assignment, so these are written after a change and before the next edge.
+  always @(class_occ) for (int c = 0; c < NUM_CLASSES; c++) in_words[IN_OCC+c] = int'(class_occ[c]);
+
+  // Outside the strobe window the answer stays 0 until the true time of the
+  // next window less two cycles, a margin far above the rounding of the phase
+  real strobe_frame0_ps = 0.0;
+  int strobe_until_window = 0;
+  real strobe_zero_until_ps = 0.0;
+
   // Frame strobe window of the cycle that starts at this edge, for the model
   // while the receiver is out of sync. Before the first frame after reset the
   // frame timer phase is free, so each frame period is one wide window.
   function automatic int strobe_window();
     real offset_cycles;
     real frame_pos;
+    real clear_cycles;
     longint since;
     if (oos_wide) begin
       since = cyc - reset_exit_cycle;
       if (since < 0) return 0;
       return (since % FRAME_CYCLES) == FRAME_CYCLES - 1 ? 2 : 1;
     end
+    if (u_framer.frame0_ps == strobe_frame0_ps && strobe_window_cycles == strobe_until_window &&
+        $realtime < strobe_zero_until_ps)
+      return 0;
     frame_pos = ($realtime - u_framer.frame0_ps) / FRAME_PS;
     offset_cycles = (frame_pos - $floor(frame_pos + 0.5)) * FRAME_PS / MAIN_PERIOD_PS;
-    if (offset_cycles < -strobe_window_cycles || offset_cycles > strobe_window_cycles) return 0;
+    if (offset_cycles < -strobe_window_cycles || offset_cycles > strobe_window_cycles) begin
+      clear_cycles = offset_cycles > 0.0 ? FRAME_PS / MAIN_PERIOD_PS - offset_cycles - strobe_window_cycles :
+          -offset_cycles - strobe_window_cycles;
+      strobe_frame0_ps = u_framer.frame0_ps;
+      strobe_until_window = strobe_window_cycles;
+      strobe_zero_until_ps = $realtime + (clear_cycles - 2.0) * MAIN_PERIOD_PS;
+      return 0;
+    end
     if (offset_cycles + 1.0 > strobe_window_cycles) return 2;
     return 1;
   endfunction
@@ -414,7 +436,7 @@ module rbl_psm_tb
     int hints;
     int rc;
     bit open;
-    open = grants_open();
+    open = grant_end_cycle.size() != 0 || !u_grant.quiet();
     hints = (XX << (2 * HINT_ARMED)) | (hint_lock << (2 * HINT_LOCK)) | (hint_tb_fault << (2 * HINT_TB_FAULT)) |
         (XX << (2 * HINT_TIMED_WAKE)) | ((open ? XX : X0) << (2 * HINT_BURST)) |
         ((open ? XX : X0) << (2 * HINT_QUEUED)) | ((open ? XX : X0) << (2 * HINT_DEMAND));
@@ -443,7 +465,6 @@ module rbl_psm_tb
     in_words[IN_APB_STRB] = int'(pstrb);
     in_words[IN_HINTS] = hints;
     in_words[IN_MISS_VALID] = int'(miss_valid === 1'b1);
-    for (int c = 0; c < 16; c++) in_words[IN_OCC+c] = c < NUM_CLASSES ? int'(class_occ[c]) : 0;
     rc = rbl_psm_model_step(model, in_words);
     if (rc != 0 && model_on) tb_fail({"model: ", rbl_psm_model_message(model)});
 
@@ -481,6 +502,22 @@ module rbl_psm_tb
     return t;
   endfunction
 
+  // Traffic at the port, worked out again only when the occupancy or a
+  // threshold changes. The occupancy changes by nonblocking assignment, so
+  // the value is current at every edge.
+  logic traffic_port = 1'b0;
+
+  always @(class_occ) traffic_port = traffic_at_port();
+
+  // TX domains, for the check on receiver sync
+  function automatic logic [NUM_DOMAINS-1:0] tx_domain_mask();
+    logic [NUM_DOMAINS-1:0] mask;
+    for (int d = 0; d < NUM_DOMAINS; d++) mask[d] = DOMAIN_KIND[d] == DK_TX;
+    return mask;
+  endfunction
+
+  localparam logic [NUM_DOMAINS-1:0] TX_DOMAINS = tx_domain_mask();
+
   function automatic logic [31:0] lanes(input logic [31:0] old, input logic [31:0] data, input logic [3:0] strb);
     for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
     return old;
@@ -490,6 +527,7 @@ module rbl_psm_tb
   longint req_change_cycle[NUM_DOMAINS];
   bit req_settled[NUM_DOMAINS];
   logic [NUM_DOMAINS-1:0] req_prev = '0;
+  bit req_all_settled = 1'b1;
   bit out_of_reset = 1'b0;
   bit seen_reset = 1'b0;
 
@@ -498,9 +536,9 @@ module rbl_psm_tb
     apb_write_done = psel && penable && pwrite && pready === 1'b1;
 
     // requirement: the transmitter is never enabled without receiver sync
-    if (!reset_hist[0]) begin
+    if (!reset_hist[0] && !sync_hist[1] && (|(pwr_req & TX_DOMAINS)) === 1'b1) begin
       for (int d = 0; d < NUM_DOMAINS; d++)
-        if (DOMAIN_KIND[d] == DK_TX && pwr_req[d] === 1'b1 && !sync_hist[1])
+        if (TX_DOMAINS[d] && pwr_req[d] === 1'b1)
           tb_fail($sformatf("TX domain %0d requested while receiver sync was low", d));
     end
 
@@ -518,8 +556,10 @@ module rbl_psm_tb
     if (forced_hist[1] && !reset_hist[0] && !reset_hist[1] && !reset_hist[2] && state != ST_ACTIVE_HELD)
       tb_fail($sformatf("forced wake offered 2 cycles ago, state is %s", state.name()));
 
-    // requirement: every power request acknowledged or timed out in its bound
-    if (out_of_reset) begin
+    // requirement: every power request acknowledged or timed out in its bound.
+    // A domain whose request is unchanged and settled has nothing to check.
+    if (out_of_reset && (pwr_req !== req_prev || !req_all_settled)) begin
+      req_all_settled = 1'b1;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (pwr_req[d] !== req_prev[d]) begin
           req_change_cycle[d] = cyc;
@@ -534,6 +574,7 @@ module rbl_psm_tb
                               timeout_reg[d]));
           req_settled[d] = 1'b1;
         end
+        if (!req_settled[d]) req_all_settled = 1'b0;
       end
     end
 
@@ -566,7 +607,7 @@ module rbl_psm_tb
     allow_hist[2] = allow_hist[1];
     allow_hist[1] = allow_hist[0];
     allow_hist[0] = allow_port;
-    traffic_hist = {traffic_hist[2:0], traffic_at_port()};
+    traffic_hist = {traffic_hist[2:0], traffic_port};
     sync_hist = {sync_hist[1:0], rx_sync};
     forced_hist = {forced_hist[1:0], grant_valid && grant_forced && !grant_held};
     grant_held = grant_valid && grant_ready !== 1'b1;
@@ -580,6 +621,7 @@ module rbl_psm_tb
       urgent_en = 1'b0;
       for (int d = 0; d < NUM_DOMAINS; d++) timeout_reg[d] = RST_TIMEOUT;
       out_of_reset = 1'b0;
+      traffic_port = traffic_at_port();
     end else begin
       out_of_reset = 1'b1;
       if (apb_write_done) begin
@@ -594,6 +636,7 @@ module rbl_psm_tb
           if (a == ADDR_THRESH_BASE + 12'(4 * c)) thresh_reg[c] = 16'(lanes(32'(thresh_reg[c]), pwdata, pstrb));
         for (int d = 0; d < NUM_DOMAINS; d++)
           if (a == ADDR_TIMEOUT_BASE + 12'(4 * d)) timeout_reg[d] = 24'(lanes(32'(timeout_reg[d]), pwdata, pstrb));
+        traffic_port = traffic_at_port();
       end
     end
     req_prev = pwr_req;
