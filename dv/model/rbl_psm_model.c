@@ -1018,7 +1018,7 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
   int ack_s_prev2 = m->in_count >= 4 ? m->in_hist[(m->in_count - 4) % IN_HIST][RBL_IN_PWR_ACK] : ack_s_prev;
   int demand_h = hint(in_prev, RBL_HINT_DEMAND);
   long long cyc = m->cur.cycle - 1;
-  int d, walk_busy = 0, walk_doubt = 0, any_inflight = 0;
+  int d, walk_busy = 0, walk_doubt = 0, any_inflight = 0, gated = 0;
   int w[MAX_DOMAINS];
   char dn[32];
   int st_prev = in_prev[RBL_IN_STATE];
@@ -1131,6 +1131,7 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
     }
     if (!sync_prev && ((req_prev >> d) & 1)) {
       changed &= ~(1 << d);
+      gated |= 1 << d;
       if (m->dom[d].inflight)
         walk_reverse(m, d, 0, cyc);
       else
@@ -1139,11 +1140,15 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
     }
   }
 
-  /* the in-flight walk domain reverses the cycle after its wanted level flips */
+  /*
+   * The in-flight walk domain reverses the cycle after its wanted level flips.
+   * A TX domain whose rise meets the sync drop flips with the registered sync,
+   * and the gate at the output flop is then its reversal.
+   */
   for (d = 0; d < n; d++) {
     dom_track *t = &m->dom[d];
     int cur = (req_prev >> d) & 1;
-    if (!t->inflight) continue;
+    if (!t->inflight || ((gated >> d) & 1)) continue;
     if ((changed >> d) & 1) {
       if (t->settle) {
         snprintf(dn, sizeof dn, "%d", d);
