@@ -181,6 +181,7 @@ typedef struct {
   int foreign;
   int stale;
   int settle;
+  int pmu_busy;
   int seq_len;
   int seq[2];
   long long deadline;
@@ -1018,7 +1019,7 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
   int ack_s_prev2 = m->in_count >= 4 ? m->in_hist[(m->in_count - 4) % IN_HIST][RBL_IN_PWR_ACK] : ack_s_prev;
   int demand_h = hint(in_prev, RBL_HINT_DEMAND);
   long long cyc = m->cur.cycle - 1;
-  int d, walk_busy = 0, walk_doubt = 0, any_inflight = 0, gated = 0;
+  int d, walk_busy = 0, walk_doubt = 0, any_inflight = 0, gated = 0, req_seen;
   int w[MAX_DOMAINS];
   char dn[32];
   int st_prev = in_prev[RBL_IN_STATE];
@@ -1039,12 +1040,13 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
   if (!m->seq_started) return;
   if (m->reset_exit_cycle < 0) m->reset_exit_cycle = cyc;
 
-  /* the first three cycles after reset change nothing */
+  /* the first three cycles after reset change nothing, and a domain acknowledged high counts as busy */
   if (cyc - m->reset_exit_cycle < 3) {
     if (changed) {
       snprintf(dn, sizeof dn, "0x%x", changed);
       model_fail(m, "power requests %s changed in the first three cycles after reset (%lld, %lld)", dn, 0, 0);
     }
+    for (d = 0; d < n; d++) m->dom[d].pmu_busy = (ack_s_prev >> d) & 1;
     m->idle_since = cyc;
     return;
   }
@@ -1065,12 +1067,38 @@ static void check_walk(rbl_psm_model *m, const int *in_now, const int *in_prev, 
     w[d] = v;
   }
 
+  /*
+   * The sequencer's own PMU model, run on the request as the PMU saw it. A
+   * domain whose acknowledgment dropped while its request was high is busy
+   * with a rise the PMU starts on its own, so its power-down does not end on
+   * the acknowledgment that is already low.
+   */
+  req_seen = m->in_count >= 4 ? m->in_hist[(m->in_count - 4) % IN_HIST][RBL_IN_PWR_REQ] : req_prev;
+  for (d = 0; d < n; d++) {
+    dom_track *t = &m->dom[d];
+    int ack = (ack_s_prev >> d) & 1;
+    int ack_before = (ack_s_prev2 >> d) & 1;
+    t->pmu_busy = ack == ack_before && (t->pmu_busy || ((req_seen >> d) & 1) != ack_before);
+
+    /* every acknowledgment change in flight reloads the timeout */
+    if (t->inflight && ack != ack_before) {
+      t->deadline = cyc + (long long)m->cur.timeout[d];
+      t->doubt_from = t->deadline - m->opt[RBL_OPT_TIMEOUT_SLACK];
+    }
+  }
+
   /* transitions that ended with the acknowledgment of the previous cycle */
   for (d = 0; d < n; d++) {
     dom_track *t = &m->dom[d];
     int ack = (ack_s_prev >> d) & 1;
     if (!t->inflight) continue;
-    if (ack == t->seq[0]) {
+    if (ack == t->seq[0] && t->seq_len == 1 && (t->pmu_busy || ack != ((req_seen >> d) & 1))) {
+      if (cyc > t->deadline + m->opt[RBL_OPT_TIMEOUT_SLACK]) {
+        fault_event(m, d, RBL_CNT_PWR_TIMEOUT, 1);
+        t->inflight = 0;
+        if (t->walk) m->idle_since = cyc;
+      }
+    } else if (ack == t->seq[0]) {
       if (t->seq_len == 2) {
         t->seq[0] = t->seq[1];
         t->seq_len = 1;
