@@ -487,14 +487,15 @@ static void apb_write(rbl_psm_model *m, mstate *s, int addr, uint32_t data, int 
 /* Negotiation: hand-over of a new request from the engine */
 
 /*
- * A new request from the engine. A request already on the port cannot be
- * withdrawn: if it is replaced or superseded it is still sent and then
+ * A new request from the engine replaces the pending one and supersedes the
+ * one in flight, whatever their types. A request already on the port cannot
+ * be withdrawn: if it is replaced or superseded it is still sent and then
  * forgotten, so nothing of it stays in flight.
  */
 static void hand_over(mstate *s, int type, int same_edge_transfer) {
   s->last_ack = NO_TYPE;
   s->handover_cycle = s->cycle;
-  if (s->inflight && s->inflight_type != type) {
+  if (s->inflight) {
     if (same_edge_transfer)
       count_maybe(s, RBL_CNT_REQ_SUPERSEDE);
     else
@@ -505,7 +506,7 @@ static void hand_over(mstate *s, int type, int same_edge_transfer) {
     s->resend_due = 0;
   }
   if (s->port_busy && !s->port_is_resend) s->port_forgotten = 1;
-  if (s->pending && s->pending_type != type) {
+  if (s->pending) {
     s->replaced_type = s->pending_type;
     s->replaced_cycle = s->cycle;
   }
