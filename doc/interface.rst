@@ -254,9 +254,11 @@ while the other is still under way. The tables give the outcome of every such
 pair. Where a row says the order is free, both orders give the same result.
 APB accesses never meet each other, because the bus carries one at a time.
 The rows were read from the RTL and checked against the specification, and a
-test checks each row. The rows checked last name their test. Checked to the
-cycle, the ``GAP`` row is one cycle off: the demand takes the new value from
-the fourth cycle after the access cycle (``grant_gap_cycle``, a known issue).
+test checks each row. The rows checked last name their test. The ``GAP`` row
+is checked to the cycle. When a write with access cycle W lowers ``GAP`` so
+that the bridge no longer holds, demand is low from cycle W + 3, or from the
+end of the burst ahead if that is later, and the TX request falls one cycle
+after the demand.
 
 Two rows cannot be met as such from the ports. The engine asks for an arm only
 while no arm is in progress in the timebase, so a new arm request never meets
