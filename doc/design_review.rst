@@ -367,10 +367,21 @@ Findings
      - Sync follows the PMU model's true power state of each receive-path
        domain.
      - every top-level test
+   * - C19
+     - A ``GAP`` write reached the demand decision one cycle later than the
+       interface document gives, because the value passed a register in the
+       scheduler before the gap limits were formed from it.
+     - low
+     - The gap limits add ``GAP`` from the register block's own flop, and the
+       turn-on window is formed a cycle ahead so that the gap window of a
+       record in its check stage stays a single add.
+     - ``grant_gap_cycle``, ``grant_gap_write``, ``grant_config_write``
 
 Every test named in the last column ran in ``make test`` on the released RTL
 and passes, and the proofs named there pass in ``make formal``. Tests named
 only as groups (``ctl_*``, ``unit_estimator_*``) ran in full.
 Rows C15 to C18 and T4 came after the release. Their tests ran in
-``make test`` on the current RTL and pass, except ``grant_gap_cycle``, which
-stands as a known issue, and the ``handover`` proof passes in ``make formal``.
+``make test`` on the RTL before the fix of C19 and pass, except
+``grant_gap_cycle``, and the ``handover`` proof passes in ``make formal``.
+After that fix, every grant, pair and ctl test of the four builds ran in
+``make test`` and passes, ``grant_gap_cycle`` included, and so do the proofs.
