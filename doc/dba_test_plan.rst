@@ -96,6 +96,10 @@ A refused config write, read or state   Interface document
 write sets ``TBL_CMD.ERROR``
 ``BUILD_WORST`` within the bound, and   Specification
 no map first offered later than it
+``o_onu_ready`` high in the two cycles  Specification
+after a frame start with
+``CTRL.ENABLE`` clear and no build
+running
 ======================================  =====================================
 
 Each test ends, where it can, at a quiet point (no build, no report waiting,
@@ -173,6 +177,31 @@ Test                           What it checks
                                and the cause belong to the frame start cycle.
                                Then ``o_irq`` from the overrun cause alone
                                against the model at every edge.
+``dba_frame_disabled``         Frame starts with ``CTRL.ENABLE`` clear: on an
+                               idle block, a few cycles into a build that
+                               began before the clear, and with both buffers
+                               full. Each is ignored. No map is built or read
+                               beyond the build in flight, ``CNT_MAPS``,
+                               ``CNT_OVERRUNS`` and ``CNT_SKIPPED`` stay as they
+                               were, and the next map built takes the next
+                               sequence number.
+``dba_enable_at_frame``        ``CTRL.ENABLE`` cleared and set by writes a
+                               cycle before, in and after the frame start
+                               cycle. A write in that cycle counts as accepted
+                               before the frame start, so only the write a
+                               cycle after it leaves the frame start to the
+                               old value. The writes in the frame start cycle
+                               come last.
+``dba_overrun_no_buffer``      The framer holds the older map back while the
+                               next build runs into the other buffer, so a
+                               frame start finds a build running and no free
+                               buffer. With the publish cycle found as above,
+                               frame starts at a random point of the build, a
+                               cycle before and in the publish cycle are
+                               overruns and one a cycle after it is a skipped
+                               map, each counted once and in its own counter
+                               and cause. Then, with reports, frame starts in
+                               the first half of the build are overruns.
 ``dba_reset_mid_build``        Resets at the start, middle and end of a build and
                                while the framer is in the middle of a map, each
                                followed by an APB read, a report, an ONU event, a
@@ -274,25 +303,45 @@ Cover points
 ------------
 
 The testbench counts each condition below where it happens and prints it as
-``METRIC cover <name> <count>`` at the end of a passing run.
+``METRIC cover <name> <count>`` at the end of a passing run. A frame start
+that builds nothing because the init walk is still running is counted apart
+from one that finds ``CTRL.ENABLE`` clear, because the two are separate rules
+of the specification. The ``_in_build`` and ``_no_buffer`` points count the
+frame starts that also find a build running or both buffers holding a map.
 
-==============================  ==============================================
-Cover point                     Test that aims at it
-==============================  ==============================================
-``frame_start_built``           every test
-``frame_start_ignored``         ``dba_init_walk``, ``dba_reset_mid_build``
-``frame_start_skipped``         ``dba_slow_framer``
-``frame_start_overrun``         ``dba_slow_framer``, ``dba_frame_at_publish``,
-                                ``dba_overrun_cycle``
-``frame_start_at_publish``      ``dba_frame_at_publish``
-``frame_start_with_last_beat``  ``dba_slow_framer``
-``frame_start_with_report``     ``dba_soak``
-``frame_start_with_onu_event``  ``dba_soak``
-``frame_start_with_directed``   ``dba_soak``
-``frame_start_with_apb_write``  ``dba_soak``
-``reset_in_build``              ``dba_reset_mid_build``
-``reset_in_map_read``           ``dba_reset_mid_build``
-==============================  ==============================================
+==================================  ==========================================
+Cover point                         Test that aims at it
+==================================  ==========================================
+``frame_start_built``               every test
+``frame_start_in_init_walk``        ``dba_init_walk``, ``dba_reset_mid_build``
+``frame_start_disabled``            ``dba_frame_disabled``,
+                                    ``dba_enable_at_frame``
+``frame_start_disabled_in_build``   ``dba_frame_disabled``
+``frame_start_disabled_no_buffer``  ``dba_frame_disabled``
+``frame_start_skipped``             ``dba_slow_framer``,
+                                    ``dba_overrun_no_buffer``
+``frame_start_overrun``             ``dba_slow_framer``,
+                                    ``dba_frame_at_publish``,
+                                    ``dba_overrun_cycle``,
+                                    ``dba_overrun_no_buffer``
+``frame_start_overrun_no_buffer``   ``dba_overrun_no_buffer``
+``frame_start_at_publish``          ``dba_frame_at_publish``
+``frame_start_with_last_beat``      ``dba_slow_framer``
+``frame_start_with_report``         ``dba_soak``
+``frame_start_with_onu_event``      ``dba_soak``
+``frame_start_with_directed``       ``dba_soak``
+``frame_start_with_apb_write``      ``dba_soak``
+``reset_in_build``                  ``dba_reset_mid_build``
+``reset_in_map_read``               ``dba_reset_mid_build``
+==================================  ==========================================
+
+The script ``dv/tests/check_dba_cover.py`` takes the names from the first
+column of this table, sums each point over the logs of a run of the
+regression list and prints the hits and the tests that made them. It fails
+when a point of the table is never hit, when a log prints a point that the
+table does not name, when a cover line cannot be read, and when the log
+folder or a log of the list is missing. A run that fails prints no cover
+line, so its hits are not counted.
 
 Running
 -------

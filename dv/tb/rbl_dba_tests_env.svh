@@ -66,6 +66,7 @@ class rbl_dba_env;
   int outcome_count[4];
   int last_outcome;
   longint last_frame_cycle;
+  longint disabled_frame_cycle;
   // Publish cycle of the build in flight where a test has measured it, else
   // -1. The build still runs in that cycle.
   longint publish_cycle;
@@ -122,6 +123,7 @@ class rbl_dba_env;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     last_outcome = FS_IGNORED;
     last_frame_cycle = 0;
+    disabled_frame_cycle = 0;
     publish_cycle = -1;
     apb_write_cycle = 0;
     frame_words_now = RESET_FRAME_WORDS;
@@ -228,6 +230,7 @@ class rbl_dba_env;
         build_in_flight = 1'b0;
         measure_build = 1'b0;
         publish_cycle = -1;
+        disabled_frame_cycle = 0;
         command_may_be_busy = 1'b0;
         frame_words_of_build.delete();
         fifo_bound = 0;
@@ -280,19 +283,31 @@ class rbl_dba_env;
     if (build_in_flight && now - built_cycle <= 2 && vif.onu_ready === 1'b1)
       tb_fail($sformatf("o_onu_ready high %0d cycles after the frame start of a build", now - built_cycle));
 
+    // A frame start that builds nothing leaves the ONU port open
+    if (!build_in_flight && disabled_frame_cycle > 0 && now > disabled_frame_cycle &&
+        now - disabled_frame_cycle <= 2 && vif.onu_ready !== 1'b1)
+      tb_fail($sformatf("o_onu_ready low %0d cycles after a frame start with CTRL.ENABLE clear",
+                        now - disabled_frame_cycle));
+
     // frame start
     if (vif.frame_start === 1'b1) begin
       bit running;
+      bit no_buffer;
       running = build_in_flight && now - built_cycle <= build_allowed;
       if (build_in_flight && publish_cycle > built_cycle) running = now <= publish_cycle;
+      no_buffer = rbl_dba_model_stat(model, STAT_MAPS_UNREAD, 0) >= 2;
       last_outcome = rbl_dba_model_frame_start(model, int'(running));
       outcome_count[last_outcome]++;
       case (last_outcome)
         FS_BUILT: note_cover("frame_start_built");
         FS_OVERRUN: note_cover("frame_start_overrun");
         FS_SKIPPED: note_cover("frame_start_skipped");
-        default: note_cover("frame_start_ignored");
+        default: note_cover(init_seen ? "frame_start_disabled" : "frame_start_in_init_walk");
       endcase
+      if (last_outcome == FS_OVERRUN && no_buffer) note_cover("frame_start_overrun_no_buffer");
+      if (last_outcome == FS_IGNORED && init_seen) disabled_frame_cycle = now;
+      if (last_outcome == FS_IGNORED && init_seen && running) note_cover("frame_start_disabled_in_build");
+      if (last_outcome == FS_IGNORED && init_seen && no_buffer) note_cover("frame_start_disabled_no_buffer");
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)
         note_cover("frame_start_with_apb_write");
       if (vif.report_valid === 1'b1 && vif.report_ready === 1'b1) note_cover("frame_start_with_report");

@@ -200,6 +200,7 @@ package rbl_dba_tests_pkg;
   `include "rbl_dba_tests_basic.svh"
   `include "rbl_dba_tests_traffic.svh"
   `include "rbl_dba_tests_frame.svh"
+  `include "rbl_dba_tests_frame_gate.svh"
   `include "rbl_dba_tests_surplus.svh"
   `include "rbl_dba_tests_reports.svh"
   `include "rbl_dba_tests_onu.svh"
@@ -228,6 +229,9 @@ package rbl_dba_tests_pkg;
       "dba_frame_at_publish": test_frame_at_publish();
       "dba_count_at_publish": test_count_at_publish();
       "dba_overrun_cycle": test_overrun_cycle();
+      "dba_frame_disabled": test_frame_disabled();
+      "dba_enable_at_frame": test_enable_at_frame();
+      "dba_overrun_no_buffer": test_overrun_no_buffer();
       "dba_soak": test_soak();
       "dba_surplus_saturation": test_surplus_saturation();
       "dba_reports_line_rate", "dba_stale_reports", "dba_seq_wrap", "dba_silent_onu", "dba_config_rewrite", "dba_over_grant": run_reports_test(test_name);
