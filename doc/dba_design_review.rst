@@ -171,6 +171,17 @@ Findings
      - low
      - The specification uses the interface's names.
      - document only
+   * - D19
+     - A frame start 8 to 23 cycles into a build is an overrun, but the count
+       and the cause landed a cycle after the frame start. A ``CNT_OVERRUNS``
+       clear written in the frame start cycle left the overrun counted, an
+       overrun cause clear in the next cycle left the cause set, and ``o_irq``
+       rose a cycle late. A skipped map was late in the same way.
+     - low
+     - The frame unit sends the overrun and the skipped map to the counters
+       and causes in the frame start cycle. Their other terms come from flops,
+       so the path from ``i_frame_start`` gains only a gate.
+     - ``dba_overrun_cycle`` (the overrun only)
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the

@@ -80,6 +80,15 @@ module rbl_dba_frame
   assign any_free = |i_buffer_free;
   assign start = frame_taken && !busy && any_free;
 
+  // Refused frame starts go out in the frame start cycle, unregistered, because
+  // a counter or cause clear written in that cycle must meet them there. The
+  // other terms all come from flops, so i_frame_start only adds an AND gate.
+  logic overrun;
+  logic skipped;
+
+  assign overrun = frame_taken && busy;
+  assign skipped = frame_taken && !busy && !any_free;
+
   // With both buffers free we take the one that was not published last
   always_comb begin
     if (&i_buffer_free) begin
@@ -96,8 +105,6 @@ module rbl_dba_frame
   logic [3:0] seen_r;
   logic build_buffer_r;
   logic build_start_r;
-  logic overrun_r;
-  logic skipped_r;
   logic hold_r;
   build_cfg_t cfg_r;
 
@@ -108,13 +115,9 @@ module rbl_dba_frame
       seen_r <= '0;
       build_buffer_r <= 1'b0;
       build_start_r <= 1'b0;
-      overrun_r <= 1'b0;
-      skipped_r <= 1'b0;
       hold_r <= 1'b0;
     end else begin
       build_start_r <= start;
-      overrun_r <= frame_taken && busy;
-      skipped_r <= frame_taken && !busy && !any_free;
       if (start) begin
         started_r <= started_r + 1'b1;
         build_count_r <= started_r;
@@ -253,8 +256,8 @@ module rbl_dba_frame
   assign o_pass1_start = pass1_start_r;
   assign o_surplus_start = surplus_start_r;
   assign o_layout_start = layout_start_r;
-  assign o_overrun = overrun_r;
-  assign o_skipped = skipped_r;
+  assign o_overrun = overrun;
+  assign o_skipped = skipped;
   assign o_build_last = build_last_r;
   assign o_build_worst = build_worst_r;
   assign o_last_seq = last_seq_r;
