@@ -143,7 +143,9 @@ whose frame start finds ``R`` reports waiting is published within
 ``24 * NUM_ALLOC + 512 + 2 * R`` cycles, and within ``24 * NUM_ALLOC + 512``
 cycles (25,088 at the maximum build) when none wait. A frame start in the
 publish cycle still finds the build running and is an overrun. ``BUILD_LAST`` and ``BUILD_WORST`` hold the last and
-the largest build time since reset.
+the largest build time since reset. Both the frame start cycle and the publish
+cycle count, so a build whose frame start is in cycle ``F`` publishes its map
+in cycle ``F + BUILD_LAST - 1``.
 
 Directed requests
 ~~~~~~~~~~~~~~~~~
