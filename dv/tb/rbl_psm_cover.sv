@@ -67,6 +67,15 @@ module rbl_psm_cover
 
   assign entered = o_state != state_r;
 
+  // Sampling of the cover points. Each point is sampled only at the main
+  // clock edges where at least one of them can hold, which cover_tick marks
+  // with a toggle, because every point sampled costs an assertion-control
+  // lookup in the open simulator at every edge. The reset is taken with the
+  // toggle, as the edge itself saw it.
+  logic cover_tick = 1'b0;
+  logic cover_rst_n = 1'b0;
+  logic cover_any;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_ACTIVE_HELD;
@@ -94,42 +103,42 @@ module rbl_psm_cover
   // Engine states
 
   state_active_held_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_ACTIVE_HELD);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_ACTIVE_HELD);
   state_active_free_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_ACTIVE_FREE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_ACTIVE_FREE);
   state_doze_aware_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_DOZE_AWARE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_DOZE_AWARE);
   state_doze_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_DOZE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_DOZE);
   state_sleep_aware_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_SLEEP_AWARE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_SLEEP_AWARE);
   state_asleep_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_ASLEEP);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_ASLEEP);
   state_listen_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_LISTEN);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_LISTEN);
   state_watch_aware_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_WATCH_AWARE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_WATCH_AWARE);
   state_watch_off_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_WATCH_OFF);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_WATCH_OFF);
   state_watch_on_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered && o_state == ST_WATCH_ON);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) entered && o_state == ST_WATCH_ON);
 
   // Recorded wake causes
   logic recorded;
   assign recorded = i_cause != cause_r || (entered && o_state == ST_ACTIVE_HELD);
 
   cause_forced_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_FORCED);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_FORCED);
   cause_remote_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_REMOTE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_REMOTE);
   cause_traffic_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_TRAFFIC);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_TRAFFIC);
   cause_software_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_SOFTWARE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_SOFTWARE);
   cause_timebase_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_TIMEBASE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_TIMEBASE);
   cause_req_fail_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && i_cause == CAUSE_REQ_FAIL);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) recorded && i_cause == CAUSE_REQ_FAIL);
 
   // Aware timer, counted from the engine's frame strobe as the rules state it.
   // A strobe in the cycle of entry does not count, and 0 expires in the next cycle.
@@ -174,54 +183,54 @@ module rbl_psm_cover
   assign timeout = new_fault & ~drop;
 
   tx_reversal_power_down_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(reverse_on_lower & kind_mask(DK_TX)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(reverse_on_lower & kind_mask(DK_TX)));
   reversal_raise_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |reverse_on_raise);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |reverse_on_raise);
   reversal_lower_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |reverse_on_lower);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |reverse_on_lower);
 
   timeout_pll_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(timeout & kind_mask(DK_PLL)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(timeout & kind_mask(DK_PLL)));
   timeout_rx_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(timeout & kind_mask(DK_RX)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(timeout & kind_mask(DK_RX)));
   timeout_cdr_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(timeout & kind_mask(DK_CDR)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(timeout & kind_mask(DK_CDR)));
   timeout_serdes_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(timeout & kind_mask(DK_SERDES)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(timeout & kind_mask(DK_SERDES)));
   timeout_tx_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(timeout & kind_mask(DK_TX)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(timeout & kind_mask(DK_TX)));
   drop_pll_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drop & kind_mask(DK_PLL)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(drop & kind_mask(DK_PLL)));
   drop_rx_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drop & kind_mask(DK_RX)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(drop & kind_mask(DK_RX)));
   drop_cdr_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drop & kind_mask(DK_CDR)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(drop & kind_mask(DK_CDR)));
   drop_serdes_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drop & kind_mask(DK_SERDES)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(drop & kind_mask(DK_SERDES)));
   drop_tx_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(drop & kind_mask(DK_TX)));
+  cover property (@(cover_tick) disable iff (!cover_rst_n) |(drop & kind_mask(DK_TX)));
 
   // Negotiation
   retry_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_retry);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) i_ev_retry);
   retry_limit_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_fail);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) i_ev_fail);
   supersede_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_supersede);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) i_ev_supersede);
 
   // Grant misses and the full queue
   miss_order_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_ORDER);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_ORDER);
   miss_past_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_PAST);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_PAST);
   miss_lead_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_LEAD);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_LEAD);
   miss_state_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_STATE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_STATE);
   miss_late_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_LATE);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_LATE);
   miss_sync_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && o_miss_reason == MISS_SYNC);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) o_miss_valid && o_miss_reason == MISS_SYNC);
 
   // Ready is also low in the first cycles after reset, so only count an offer refused later
   logic [3:0] out_of_reset;
@@ -232,22 +241,22 @@ module rbl_psm_cover
   end
 
   grant_queue_full_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(cover_tick) disable iff (!cover_rst_n)
       out_of_reset == '1 && i_grant_valid && !o_grant_ready);
 
   // Time wraps
   local_time_wrap_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) local_time_r == '1 && o_local_time == '0);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) local_time_r == '1 && o_local_time == '0);
   sfc_wrap_in_sleep_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(cover_tick) disable iff (!cover_rst_n)
       o_pred_valid && !i_rx_sync && o_pred_sfc < pred_sfc_r &&
       o_state inside {ST_ASLEEP, ST_WATCH_OFF});
 
   // Oscillator stop and restart, seen as the timebase fault rising and clearing
   osc_stop_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tb_fault && !tb_fault_r);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) i_tb_fault && !tb_fault_r);
   osc_restart_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_tb_fault && tb_fault_r);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) !i_tb_fault && tb_fault_r);
 
   // A timed wake before entry to the low-power state, and the arm that replaces it
   logic early_wake_r;
@@ -260,9 +269,9 @@ module rbl_psm_cover
   end
 
   timed_wake_before_entry_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) early_wake);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) early_wake);
   rearm_after_early_wake_c :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) early_wake_r && i_arm_req);
+  cover property (@(cover_tick) disable iff (!cover_rst_n) early_wake_r && i_arm_req);
 
   // Resets under traffic and the release order at power-up. These are sampled
   // on the main clock, which runs through both resets.
@@ -278,7 +287,7 @@ module rbl_psm_cover
   assign traffic = i_psel || i_olt_valid || o_req_valid || i_grant_valid || o_miss_valid;
 
   main_reset_under_traffic_c :
-  cover property (@(posedge i_clk) main_rst_r && !i_rst_n && traffic);
+  cover property (@(cover_tick) main_rst_r && !i_rst_n && traffic);
 
   // Sleep reset asserted while the main side runs, with traffic in any cycle
   // of it. A sleep reset held from power-up does not count.
@@ -290,7 +299,7 @@ module rbl_psm_cover
   end
 
   sleep_reset_under_traffic_c :
-  cover property (@(posedge i_clk)
+  cover property (@(cover_tick)
       (sleep_reset_in_run_r || sleep_rst_r) && i_rst_n && !i_sleep_rst_n && traffic);
 
   // Release order, from the main cycles in which each reset is first seen
@@ -319,12 +328,25 @@ module rbl_psm_cover
     if ((main_up_r || sleep_up_r) && release_gap_r != '1) release_gap_r <= release_gap_r + 1'b1;
   end
 
+  assign cover_any = entered || recorded || (|reverse_on_raise) || (|reverse_on_lower) || (|new_fault) ||
+      i_ev_retry || i_ev_fail || i_ev_supersede || o_miss_valid || (i_grant_valid && !o_grant_ready) ||
+      (local_time_r == '1 && o_local_time == '0) ||
+      (o_pred_valid && !i_rx_sync && o_pred_sfc < pred_sfc_r) || (i_tb_fault != tb_fault_r) || early_wake ||
+      (early_wake_r && i_arm_req) || (main_rst_r && !i_rst_n) || (i_rst_n && !i_sleep_rst_n) || powerup_done;
+
+  always @(posedge i_clk) begin
+    if (cover_any) begin
+      cover_tick  <= !cover_tick;
+      cover_rst_n <= i_rst_n;
+    end
+  end
+
   powerup_main_first_c :
-  cover property (@(posedge i_clk) powerup_done && powerup_apart && main_up_r);
+  cover property (@(cover_tick) powerup_done && powerup_apart && main_up_r);
   powerup_sleep_first_c :
-  cover property (@(posedge i_clk) powerup_done && powerup_apart && sleep_up_r);
+  cover property (@(cover_tick) powerup_done && powerup_apart && sleep_up_r);
   powerup_together_c :
-  cover property (@(posedge i_clk) powerup_done && !powerup_apart);
+  cover property (@(cover_tick) powerup_done && !powerup_apart);
 
 endmodule
 
