@@ -180,11 +180,11 @@ Test                           What it checks
 ``dba_frame_disabled``         Frame starts with ``CTRL.ENABLE`` clear: on an
                                idle block, a few cycles into a build that
                                began before the clear, and with both buffers
-                               full. Each is ignored. No map is built or read
-                               beyond the build in flight, ``CNT_MAPS``,
-                               ``CNT_OVERRUNS`` and ``CNT_SKIPPED`` stay as they
-                               were, and the next map built takes the next
-                               sequence number.
+                               full. Each is ignored. No map is built beyond
+                               the build in flight, which publishes its map,
+                               and ``CNT_MAPS``, ``CNT_OVERRUNS`` and
+                               ``CNT_SKIPPED`` stay as they were. The next map
+                               built takes the next sequence number.
 ``dba_enable_at_frame``        ``CTRL.ENABLE`` cleared and set by writes a
                                cycle before, in and after the frame start
                                cycle. A write in that cycle counts as accepted
