@@ -22,7 +22,8 @@
 #define DOZE_SETTLE 12    /* doze and sync held this long before the TX requests are checked */
 #define GUARD_SLACK 2     /* acknowledgment by start minus guard, give or take the synchronizer */
 #define RECORD_WRITE_DELAY 3 /* GUARD and WARMUP: records accepted this long after the write's access cycle take it */
-#define GAP_WRITE_DELAY 3    /* GAP reaches the demand decision this much later */
+#define GAP_WRITE_DELAY 3    /* the demand decision takes a GAP write from this cycle after its access cycle */
+#define GAP_HISTORY 32       /* GAP values kept with the cycle each applies from */
 #define FORGET (1LL << 30) /* record ends older than this are forgotten */
 #define HIST 128
 #define PENDING_MAX 64
@@ -127,6 +128,11 @@ typedef struct {
 } write_t;
 
 typedef struct {
+  long long from;
+  uint32_t value;
+} gap_value_t;
+
+typedef struct {
   int depth;
   int tx_domains;
   int trace;
@@ -136,7 +142,9 @@ typedef struct {
 
   uint32_t guard;
   uint32_t warmup;
-  uint32_t gap;
+  uint32_t gap; /* the value in effect now */
+  gap_value_t gaps[GAP_HISTORY];
+  int ngaps;
   uint32_t warmup_floor;
   write_t writes[4];
   int nwrites;
@@ -385,6 +393,48 @@ static unsigned start_outcomes(const model_t *m, const record_t *r) {
 }
 
 /* ------------------------------------------------------------------------ */
+/* GAP as the demand decision sees it in each cycle */
+
+static uint32_t gap_at(const model_t *m, long long t) {
+  int i;
+  for (i = m->ngaps - 1; i > 0; i--)
+    if (m->gaps[i].from <= t) return m->gaps[i].value;
+  return m->gaps[0].value;
+}
+
+static uint32_t gap_largest(const model_t *m) {
+  uint32_t largest = 0;
+  int i;
+  for (i = 0; i < m->ngaps; i++)
+    if (m->gaps[i].value > largest) largest = m->gaps[i].value;
+  return largest;
+}
+
+static void gap_write(model_t *m, long long access_step, uint32_t data, int strb) {
+  uint32_t mask = 0, value;
+  int b;
+  for (b = 0; b < 4; b++)
+    if (strb & (1 << b)) mask |= 0xFFu << (8 * b);
+  value = ((m->gaps[m->ngaps - 1].value & ~mask) | (data & mask)) & 0xFFFFFFu;
+  if (m->ngaps == GAP_HISTORY) {
+    memmove(&m->gaps[0], &m->gaps[1], (GAP_HISTORY - 1) * sizeof m->gaps[0]);
+    m->ngaps--;
+  }
+  m->gaps[m->ngaps].from = access_step + GAP_WRITE_DELAY;
+  m->gaps[m->ngaps].value = value;
+  m->ngaps++;
+}
+
+/* Drop values that no bridge still open can have seen */
+static void gap_advance(model_t *m) {
+  while (m->ngaps > 1 && m->gaps[1].from <= m->now - 4 * HIST - (long long)gap_largest(m)) {
+    memmove(&m->gaps[0], &m->gaps[1], (size_t)(m->ngaps - 1) * sizeof m->gaps[0]);
+    m->ngaps--;
+  }
+  m->gap = gap_at(m, m->now);
+}
+
+/* ------------------------------------------------------------------------ */
 /* Demand, burst-in-progress and queued, exactly as the rules give them */
 
 static int merge(int a, int b) {
@@ -404,6 +454,32 @@ static int record_flag(const record_t *r) {
   return r->entered == YES ? FLAG_HIGH : FLAG_LOW;
 }
 
+/*
+ * A burst end bridged to the next turn-on, in cycle t. Demand holds after
+ * the end while the turn-on is at most GAP cycles away, with GAP as it stands
+ * in each cycle, and once it has dropped it stays low until the turn-on.
+ * The distance only shrinks, so each GAP value is tested at its first cycle
+ * in the bridge.
+ */
+static int bridge_exact(const model_t *m, long long end, long long turn_on, long long t) {
+  int k, doubt = 0;
+  for (k = 0; k < m->ngaps; k++) {
+    long long from = k == 0 ? end : m->gaps[k].from;
+    long long until = k + 1 < m->ngaps ? m->gaps[k + 1].from : t + 1;
+    long long gap = (long long)m->gaps[k].value;
+    long long first = from > end ? from : end;
+    long long away;
+    if (until <= end) continue;
+    if (first > t) break;
+    away = turn_on - first;
+    if (away >= gap - 2 && away <= gap + 2)
+      doubt = 1;
+    else if (away > gap)
+      return FLAG_LOW;
+  }
+  return doubt ? FLAG_DOUBT : FLAG_HIGH;
+}
+
 static int demand_exact(const model_t *m, long long t) {
   int v = FLAG_LOW, i;
   const record_t *p = NULL;
@@ -415,14 +491,14 @@ static int demand_exact(const model_t *m, long long t) {
     if (here == FLAG_LOW) continue;
     if (t >= r->on_step && t < span_end(r)) v = merge(v, here);
 
-    /* the gap from the previous burst's end, when this one was queued by then */
+    /* the bridge from the previous burst's end, when this one was queued by then */
     if (p && t >= p->end_step && t < r->on_step && r->accept_step <= p->end_step + 2) {
-      long long away = r->turn_on_step - p->end_step;
-      int near = r->accept_step >= p->end_step - 2 || (away >= (long long)m->gap - 2 && away <= (long long)m->gap + 2);
+      int bridge = bridge_exact(m, p->end_step, r->turn_on_step, t);
+      int near = r->accept_step >= p->end_step - 2;
       if (near || here == FLAG_DOUBT || record_flag(p) == FLAG_DOUBT || p->miss_seen)
         v = merge(v, FLAG_DOUBT);
-      else if (away <= (long long)m->gap)
-        v = merge(v, FLAG_HIGH);
+      else
+        v = merge(v, bridge);
     }
     p = r;
   }
@@ -710,7 +786,7 @@ static void purge(model_t *m) {
     long long last = r->end_step > r->deadline ? r->end_step : r->deadline;
     if (r->miss_seen && r->miss_step > last) last = r->miss_step;
     /* a record that ended still bridges the gap to the next turn-on */
-    last += (long long)m->gap + 4 * HIST;
+    last += (long long)gap_largest(m) + 4 * HIST;
     if (r->resolved && (r->ended || r->end_step <= r->accept_step) && m->now > last) continue;
     m->rec[j++] = *r;
   }
@@ -727,9 +803,6 @@ static void apply_write(model_t *m, int addr, uint32_t data, int strb) {
     width = 0xFFFFu;
   } else if (addr == ADDR_WARMUP) {
     reg = &m->warmup;
-    width = 0xFFFFFFu;
-  } else if (addr == ADDR_GAP) {
-    reg = &m->gap;
     width = 0xFFFFFFu;
   } else {
     return;
@@ -754,6 +827,9 @@ static void model_reset(model_t *m) {
   m->guard = RST_GUARD;
   m->warmup = RST_WARMUP;
   m->gap = RST_GAP;
+  m->gaps[0].from = m->now;
+  m->gaps[0].value = RST_GAP;
+  m->ngaps = 1;
   m->stat[RBL_GM_ST_ACCEPTED] = 0;
   m->stat[RBL_GM_ST_SERVED] = 0;
   m->stat[RBL_GM_ST_MISSED] = 0;
@@ -815,10 +891,9 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   }
 
   /* a write is applied before the acceptance of the same step */
+  gap_advance(m);
   for (i = 0, j = 0; i < m->nwrites; i++) {
-    int addr = m->writes[i].addr & 0xFFC;
-    int delay = addr == ADDR_GAP ? GAP_WRITE_DELAY : RECORD_WRITE_DELAY;
-    if (m->now >= m->writes[i].step + delay)
+    if (m->now >= m->writes[i].step + RECORD_WRITE_DELAY)
       apply_write(m, m->writes[i].addr, m->writes[i].data, m->writes[i].strb);
     else
       m->writes[j++] = m->writes[i];
@@ -853,7 +928,9 @@ int rbl_psm_grant_model_step(void *handle, const int *in) {
   if (check_doze(m)) return 1;
   if (check_status(m)) return 1;
 
-  if (in[RBL_GM_IN_APB_WRITE] && m->nwrites < 4) {
+  if (in[RBL_GM_IN_APB_WRITE] && (in[RBL_GM_IN_APB_ADDR] & 0xFFC) == ADDR_GAP) {
+    gap_write(m, m->now, (uint32_t)in[RBL_GM_IN_APB_WDATA], in[RBL_GM_IN_APB_STRB]);
+  } else if (in[RBL_GM_IN_APB_WRITE] && m->nwrites < 4) {
     m->writes[m->nwrites].step = m->now;
     m->writes[m->nwrites].addr = in[RBL_GM_IN_APB_ADDR];
     m->writes[m->nwrites].data = (uint32_t)in[RBL_GM_IN_APB_WDATA];
