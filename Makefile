@@ -96,6 +96,9 @@ test:
 	  --known dv/tests/cases/dba_known_issues.list --simulator $(SIM) --out $(OUT)/test-dba-$(SIM) \
 	  --jobs $(JOBS) \
 	  --only '$(ONLY)' $(if $(ONLY),--allow-empty) || status=1; \
+	$(if $(ONLY),,echo "allocation engine cover points"; \
+	python3 dv/tests/check_dba_cover.py --plan doc/dba_test_plan.rst \
+	  --list dv/tests/cases/dba_regress.list $(OUT)/test-dba-$(SIM) || status=1;) \
 	echo "allocation engine, random initial state"; \
 	SIM_COMPILE='$(VERILATOR_DBA_COMPILE)' SIM_RUN='$(VERILATOR_RUN)' \
 	  python3 dv/scripts/run_regress.py --block dba --list dv/tests/cases/dba_random_init.list \
