@@ -137,20 +137,32 @@ module rbl_dba_frame_tb
       take = init_done && enable;
       was_running = running;
       want_buffer = &buffer_free ? 1 - last_buffer : int'(buffer_free[1]);
+
+      // A refused frame start shows in its own cycle, so that a counter or
+      // cause clear written in that cycle meets it there
+      #1;
+      if (take && was_running) begin
+        if (!overrun || skipped) fail("overrun expected in the frame start cycle");
+      end else if (take && buffer_free == 2'b00) begin
+        if (!skipped || overrun) fail("skipped map expected in the frame start cycle");
+      end else if (overrun || skipped) begin
+        fail("frame start refused");
+      end
       @(posedge clk);
       #2;
       frame_start = 1'b0;
       // A register write in the frame start cycle lands now and is used
       regs_cfg = build_cfg_t'({$urandom, $urandom, $urandom, $urandom});
       #1;
+      if (overrun || skipped) fail("refusal after the frame start cycle");
       if (take && was_running) begin
         overruns++;
-        if (!overrun || skipped || build_start) fail("overrun expected");
+        if (build_start) fail("build start on an overrun");
       end else if (take && buffer_free == 2'b00) begin
         skips++;
-        if (!skipped || overrun || build_start) fail("skipped map expected");
+        if (build_start) fail("build start on a skipped map");
       end else if (take) begin
-        if (!build_start || overrun || skipped) fail("build start expected");
+        if (!build_start) fail("build start expected");
         if (build_buffer !== 1'(want_buffer)) fail($sformatf("buffer %0d chosen", build_buffer));
         if (build_count !== ENTRY_W'(started)) fail($sformatf("build count %0d", build_count));
         want_cfg = regs_cfg;
@@ -158,7 +170,7 @@ module rbl_dba_frame_tb
         start_cycle = cycle - 1;
         started++;
         running = 1'b1;
-      end else if (build_start || overrun || skipped) begin
+      end else if (build_start) begin
         fail("frame start not ignored");
       end
       if (next_map !== SEQ_W'(started))
