@@ -272,6 +272,7 @@ task automatic test_sleep_cyclic();
   sleep_start(.t_lowpower(40));
   sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
   for (int round = 0; round < 3; round++) begin
+    sleep_slow_middle(40, main_ppm_oos);
     sleep_wait_wake(48 * FRAME_CYCLES, $sformatf("timed wake %0d", round));
     check(state == ST_LISTEN, "timed wake goes to listen");
     sleep_wait_relock(8 * FRAME_CYCLES, $sformatf("relock %0d", round));
@@ -285,25 +286,93 @@ task automatic test_sleep_cyclic();
   metric("worst_phase_cycles", $sformatf("%.1f", abs_real(sleep_worst_relock_error)));
 endtask
 
-// Run the middle of a long receiver-off interval on a main clock slowed to a
-// 64th, from 40 ticks after the entry to 80 ticks before the timed wake, to
-// keep the run short. The design must never carry downstream time on main
-// cycles across the interval, so this only stresses that rule. The main
-// clock is off by main_ppm before and after. +SLEEP_FULL_SPEED keeps it at
-// main_ppm throughout.
+// Slowed main clock in mid-sleep. The design must never carry downstream
+// time on main cycles across a receiver-off interval, so we may run the main
+// clock at a 256th in the middle of one and at its offset before and after.
+// That only stresses the rule and keeps the run short. +SLEEP_FULL_SPEED
+// keeps the main clock at its offset throughout.
+function automatic bit sleep_full_speed();
+  return $test$plusargs("SLEEP_FULL_SPEED");
+endfunction
+
+task automatic sleep_slow_to(input real end_ps);
+  real offset_ppm;
+  if (sleep_full_speed() || $realtime >= end_ps) return;
+  offset_ppm = main_ppm_oos;
+  main_ppm_oos = -996_093.75;
+  /* verilator lint_off ZERODLY */
+  #(end_ps - $realtime);
+  /* verilator lint_on ZERODLY */
+  main_ppm_oos = offset_ppm;
+endtask
+
+// Slowed middle of a whole interval, from 8 ticks after the entry to 24
+// ticks before the timed wake. Those ticks give the main side six snapshots
+// at full speed before the predicted frame starts that the relock is
+// measured on. The entry time is read once the monitor has stamped it.
 task automatic sleep_slow_middle(input int frames, input real main_ppm);
   real interval_ps;
   real lead_ps;
   main_ppm_oos = main_ppm;
-  if ($test$plusargs("SLEEP_FULL_SPEED")) return;
+  if (sleep_full_speed()) return;
   interval_ps = real'(frames) * FRAME_PS / (1.0 + 1.0e-6 * rbl_drift_osc_ppm($realtime));
   lead_ps = sleep_wake_lead(frames) * MAIN_PERIOD_PS;
-  repeat (40) @(posedge sleep_clk);
-  main_ppm_oos = -984_375.0;
+  repeat (8) @(posedge sleep_clk);
+  sleep_slow_to(sleep_entry_ps + interval_ps - lead_ps - 24.0 * 1.0e12 / SLEEP_HZ_NOMINAL);
+endtask
+
+// What wait_cycles would wait, in true time, for a reset or a stop in
+// mid-sleep. The main clock is slowed from 8 ticks on until 16 ticks before
+// the end, and runs at its offset from there to the first edge after it.
+task automatic sleep_slow_cycles(input longint cycles);
+  real end_ps;
+  end_ps = $realtime + real'(cycles) * MAIN_PERIOD_PS / (1.0 + 1.0e-6 * main_ppm_oos);
+  if (!sleep_full_speed()) begin
+    repeat (8) @(posedge sleep_clk);
+    sleep_slow_to(end_ps - 16.0 * 1.0e12 / SLEEP_HZ_NOMINAL);
+  end
   /* verilator lint_off ZERODLY */
-  #(sleep_entry_ps + interval_ps - lead_ps - 80.0 * 1.0e12 / SLEEP_HZ_NOMINAL - $realtime);
+  if (end_ps > $realtime) #(end_ps - $realtime);
   /* verilator lint_on ZERODLY */
-  main_ppm_oos = main_ppm;
+  @(posedge clk);
+endtask
+
+// The same for a count of sleep edges, with the first and last 8 of them at
+// full speed
+task automatic sleep_slow_ticks(input int ticks);
+  real offset_ppm;
+  if (sleep_full_speed() || ticks <= 16) begin
+    repeat (ticks) @(posedge sleep_clk);
+    return;
+  end
+  offset_ppm = main_ppm_oos;
+  repeat (8) @(posedge sleep_clk);
+  main_ppm_oos = -996_093.75;
+  repeat (ticks - 16) @(posedge sleep_clk);
+  main_ppm_oos = offset_ppm;
+  repeat (8) @(posedge sleep_clk);
+endtask
+
+// In-sync frame syncs at the port, as wait_frame takes them, with the wait
+// up to a little before each frame start on time rather than on every edge.
+// A frame start within a few cycles of the call may already have its pulse
+// pending, so the first wait sleeps only when none is near.
+task automatic sleep_wait_frames(input int count);
+  real start_ps;
+  real next_ps;
+  for (int i = 0; i < count; i++) begin
+    if (i == 0) begin
+      start_ps = $realtime - 4.0 * MAIN_PERIOD_PS;
+      next_ps = u_framer.frame0_ps + FRAME_PS * ($floor((start_ps - u_framer.frame0_ps) / FRAME_PS) + 1.0);
+    end else begin
+      // the pulse just taken belongs to the last frame start
+      next_ps = u_framer.frame0_ps + FRAME_PS * ($floor(($realtime - u_framer.frame0_ps) / FRAME_PS) + 1.0);
+    end
+    /* verilator lint_off ZERODLY */
+    if (next_ps - $realtime > 64.0 * MAIN_PERIOD_PS) #(next_ps - $realtime - 32.0 * MAIN_PERIOD_PS);
+    /* verilator lint_on ZERODLY */
+    wait_frame();
+  end
 endtask
 
 // A 200 ms cyclic sleep at an extreme offset, after the estimator has had
@@ -319,7 +388,7 @@ task automatic test_sleep_200ms(input real offset, input real main_ppm);
   main_ppm_oos = main_ppm;
   // Let the loop settle from the reset ratio before the sleep
   for (int frame = 0; frame < 128; frame += 16) begin
-    repeat (16) wait_frame();
+    sleep_wait_frames(16);
     sleep_ratio_ppm(ratio_ppm);
     $display("frame %0d: ratio %.3f ppm off", frame + 16, ratio_ppm);
   end
@@ -361,7 +430,7 @@ task automatic test_sleep_osc_dies();
   sleep_set_osc(-110.0, 0.0);
   sleep_start(.t_lowpower(80));
   sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
-  wait_cycles(2 * 622_080);
+  sleep_slow_cycles(2 * 622_080);
   u_osc.stop();
   @(u_osc.seg_changed);
   stop_cycle = cyc;
@@ -398,6 +467,7 @@ task automatic test_sleep_osc_dies();
   // Recovery: a checked sleep
   sleep_peek(ADDR_IRQ_STATUS, data);
   wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after recovery");
+  sleep_slow_middle(80, main_ppm_oos);
   sleep_one_interval(80, "interval after the oscillator recovered");
 endtask
 
@@ -510,6 +580,7 @@ task automatic test_sleep_watchful();
   sleep_start(.t_lowpower(1000), .t_listen(3), .t_sleep(40), .default_lock(1'b1));
   sleep_enter(MODE_WATCH, 8_000_000, "watchful entry");
   for (int round = 0; round < 4; round++) begin
+    sleep_slow_middle(40, main_ppm_oos);
     sleep_wait_wake(48 * FRAME_CYCLES, $sformatf("watchful wake %0d", round));
     check(state == ST_WATCH_ON, "timed wake goes to watch-on");
     sleep_wait_relock(8 * FRAME_CYCLES, $sformatf("watchful relock %0d", round));
@@ -621,7 +692,7 @@ task automatic test_sleep_reset_sleep(input bit mid_arm);
     repeat (2) @(posedge sleep_clk);
   end else begin
     wait_state(ST_ASLEEP, 4_000_000, "cyclic entry");
-    wait_cycles(2 * 622_080);
+    sleep_slow_cycles(2 * 622_080);
   end
   sleep_reset_pulse();
   @(posedge clk);
@@ -637,6 +708,7 @@ task automatic test_sleep_reset_sleep(input bit mid_arm);
   if (!mid_arm || sleep_intervals > 0)
     check(data[2:0] == CAUSE_TIMEBASE, $sformatf("wake cause %0d after a sleep reset, expected timebase", data[2:0]));
   wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the sleep reset");
+  sleep_slow_middle(80, main_ppm_oos);
   sleep_one_interval(80, "interval after the sleep reset");
 endtask
 
@@ -650,7 +722,7 @@ task automatic test_sleep_reset_main(input int cycles);
   sleep_set_osc(-95.0, 0.0);
   sleep_start(.t_lowpower(80));
   sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
-  wait_cycles(3 * 622_080);
+  sleep_slow_cycles(3 * 622_080);
   main_reset(cycles);
   u_apb.access(1'b0, ADDR_ID, 32'h0, 4'h0, data, error, protocol);
   check(protocol == "" && !error && data == ID_VALUE, "ID read in the first cycle after the main reset");
@@ -671,6 +743,7 @@ task automatic test_sleep_reset_main(input int cycles);
   olt_allow(3'b110);
   sleep_intervals = 0;
   sleep_enter(MODE_CYCLIC, 8_000_000, "cyclic entry after the main reset");
+  sleep_slow_middle(80, main_ppm_oos);
   sleep_one_interval(80, "interval after the main reset");
   check(sleep_intervals == 1, "one interval for one arm");
 endtask
@@ -689,7 +762,7 @@ task automatic test_sleep_est_settle(input real offset, input real step);
   // Count in-sync frames from the first after reset
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(40));
   sleep_model_frames();
-  repeat (63) wait_frame();
+  sleep_wait_frames(63);
   wait_cycles(FRAME_CYCLES / 2);
   sleep_ratio_ppm(ppm);
   metric("acquire_ppm_at_frame_64", $sformatf("%.3f", ppm));
@@ -698,15 +771,14 @@ task automatic test_sleep_est_settle(input real offset, input real step);
   sleep_set_osc(offset + step, 0.0);
   err_changes = 0;
   sleep_peek(ADDR_EST_ERR, err_prev);
-  for (int frame = 0; frame < 64; frame++) begin
-    wait_frame();
-    if (frame < 16) begin
-      wait_cycles(2000);
-      sleep_peek(ADDR_EST_ERR, data);
-      if (data != err_prev) err_changes++;
-      err_prev = data;
-    end
+  for (int frame = 0; frame < 16; frame++) begin
+    sleep_wait_frames(1);
+    wait_cycles(2000);
+    sleep_peek(ADDR_EST_ERR, data);
+    if (data != err_prev) err_changes++;
+    err_prev = data;
   end
+  sleep_wait_frames(48);
   metric("estimator_error_changes_in_16_frames", $sformatf("%0d", err_changes));
   wait_cycles(FRAME_CYCLES / 2);
   sleep_ratio_ppm(ppm);
@@ -983,6 +1055,7 @@ task automatic test_sleep_time_wrap();
 
   // A second interval, armed and anchored after the wrap
   wait_state(ST_ASLEEP, 40 * FRAME_CYCLES, "cyclic entry after the wrap");
+  sleep_slow_middle(24, main_ppm_oos);
   sleep_one_interval(24, "interval after the wrap");
   metric("phase_at_second_wake_cycles", $sformatf("%.1f", sleep_relock_error));
   sleep_read_outliers(data);
@@ -1015,7 +1088,8 @@ task automatic test_sleep_est_time_wrap();
   wrapped = 1'b0;
   time_prev = local_time;
   for (int frame = 0; frame < 32; frame++) begin
-    wait_frame(64);
+    sleep_wait_frames(1);
+    repeat (64) @(posedge clk);
     if (local_time < time_prev) wrapped = 1'b1;
     time_prev = local_time;
     sleep_peek(ADDR_EST_ERR, data);
@@ -1115,6 +1189,7 @@ task automatic test_sleep_late_osc_start();
   // Link, lock and a checked cyclic sleep
   wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the late start");
   metric("frames_from_start_to_entry", $sformatf("%0d", u_framer.frames_sent - frames_at_start));
+  sleep_slow_middle(40, main_ppm_oos);
   sleep_one_interval(40, "first interval after the late start");
   metric("phase_at_wake_cycles", $sformatf("%.1f", sleep_relock_error));
   sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_OSC_FAULT), data);
@@ -1182,6 +1257,7 @@ task automatic test_sleep_crossing_late_flag();
   sleep_set_osc(70.0, 0.0);
   sleep_start(.t_lowpower(40));
   sleep_enter(MODE_CYCLIC, 4_000_000, "cyclic entry");
+  sleep_slow_middle(40, main_ppm_oos);
   sleep_one_interval(40, "first interval");
 
   // Sleep reset, arm crossing
@@ -1198,6 +1274,7 @@ task automatic test_sleep_crossing_late_flag();
   #1 sleep_rst_n = 1'b1;
   crossing_check_sleep_reset(intervals, entries, held_visits, "sleep reset mid-arm");
   wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the sleep reset mid-arm");
+  sleep_slow_middle(40, main_ppm_oos);
   sleep_one_interval(40, "interval after the sleep reset mid-arm");
   check(sleep_intervals == intervals + 1, "one interval after the sleep reset mid-arm");
   metric("phase_after_sleep_reset_mid_arm", $sformatf("%.1f", sleep_relock_error));
@@ -1218,6 +1295,7 @@ task automatic test_sleep_crossing_late_flag();
   #1 sleep_rst_n = 1'b1;
   crossing_check_sleep_reset(intervals, entries, held_visits, "sleep reset mid-snapshot");
   wait_state(ST_ASLEEP, 200 * FRAME_CYCLES, "cyclic entry after the sleep reset mid-snapshot");
+  sleep_slow_middle(40, main_ppm_oos);
   sleep_one_interval(40, "interval after the sleep reset mid-snapshot");
   check(sleep_intervals == intervals + 1, "one interval after the sleep reset mid-snapshot");
   metric("phase_after_sleep_reset_mid_snapshot", $sformatf("%.1f", sleep_relock_error));
@@ -1244,6 +1322,7 @@ task automatic test_sleep_crossing_late_flag();
   check(sleep_intervals == intervals, "receiver-off state after the main reset before sleep was enabled");
   sleep_intervals = 0;
   sleep_enter(MODE_CYCLIC, 8_000_000, "cyclic entry after the main reset mid-arm");
+  sleep_slow_middle(40, main_ppm_oos);
   sleep_one_interval(40, "interval after the main reset mid-arm");
   check(sleep_intervals == 1, "one interval for one arm after the main reset mid-arm");
   metric("phase_after_main_reset_mid_arm", $sformatf("%.1f", sleep_relock_error));
