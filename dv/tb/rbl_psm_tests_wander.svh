@@ -19,7 +19,7 @@ task automatic test_wander_200ms(input real offset, input real wander, input rea
 
   // settle from the reset ratio over 128 frames, as the plain 200 ms runs do
   for (int frame = 0; frame < 128; frame += 16) begin
-    repeat (16) wait_frame();
+    sleep_wait_frames(16);
     sleep_ratio_ppm(ratio_ppm);
     $display("frame %0d: oscillator %.3f ppm, ratio %.3f ppm off", frame + 16, rbl_drift_osc_ppm($realtime),
              ratio_ppm);
@@ -112,7 +112,8 @@ task automatic wander_est_watch(input int frames, input logic [31:0] base, input
   worst = 0;
   for (int frame = 1; frame <= frames; frame++) begin
     int magnitude;
-    wait_frame(200);
+    sleep_wait_frames(1);
+    repeat (200) @(posedge clk);
     sleep_peek(ADDR_EST_ERR, error);
     sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_EST_OUTLIER), count);
     magnitude = $signed(error) < 0 ? -$signed(error) : $signed(error);
@@ -158,6 +159,7 @@ task automatic test_wander_est_start(input real offset, input real main_ppm);
   sleep_peek(ADDR_COUNTER_BASE + 12'(4 * CNT_EST_OUTLIER), before_sleep);
   main_ppm_oos = main_ppm;
   sleep_enter(MODE_CYCLIC, 8 * FRAME_CYCLES, "cyclic entry");
+  sleep_slow_middle(40, main_ppm);
   sleep_wait_wake(48 * FRAME_CYCLES, "timed wake");
   reg_write(ADDR_CTRL, sleep_ctrl(1'b0, MODE_CYCLIC));
   sleep_wait_relock(8 * FRAME_CYCLES, "relock");
