@@ -34,6 +34,16 @@ PMU and optics model            Per-domain lock times, the PMU contract, stuck a
 True time is simulation time. The main clock runs at 1,607.510288 ps and takes a
 settable error while the receiver is off.
 
+The longer sleep tests run the middle of each receiver-off interval on a main
+clock slowed 256 times, from 8 sleep ticks after the entry to 24 ticks before
+the timed wake, to keep the runs short. Where a test resets the design or stops
+the oscillator in mid-sleep, the last 8 or 16 ticks before that event run at
+full speed. The design keeps no time on main cycles across an interval, so
+this only stresses that rule. The tests whose checks act on the main clock's
+error during the interval (``sleep_main_error``, ``pair_snapshot_crossing``)
+and the interval across the local-time wrap keep the main clock at its error
+throughout.
+
 Targets
 -------
 
