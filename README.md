@@ -111,16 +111,16 @@ otherwise.
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
 | Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
 | Cover points of the test plan | 53 of 53 hit | `make coverage` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,886 cells, 7,656 registers, area 4,308 µm²; met with 166 ps to spare by the synthesis tool's layout estimate, −22 ps worst and −22 ps total before repair | `make synth` |
-| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 98.1 ps (WC) and 449.6 ps (BC), hold 54.0 ps (WC) and 5.4 ps (BC); sleep clock met at both; total negative slack 0; 0 unrouted nets, 0 router DRC violations; 45,178 cells, 5,809.0 µm² | `make pnr` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,982 cells, 7,668 registers, area 4,316.7 µm²; met with 170 ps to spare by the synthesis tool's layout estimate, +8.7 ps worst and 0 total negative slack before repair | `make synth` |
+| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 256.7 ps (WC) and 526.4 ps (BC), hold 54.7 ps (WC) and 5.6 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,846 cells, 5,798.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
-The rows for coverage, synthesis, layout, equivalence, mutants and the
-netlists were measured on the release 1.0 RTL. The estimator start and the
-negotiation hand-over have changed since, and those targets have not been run
-again on the current RTL; the other rows were.
+The rows for coverage and mutants were measured on the release 1.0 RTL. The
+estimator start, the negotiation hand-over and the grant scheduler's GAP path
+have changed since, and those two targets have not been run again on the
+current RTL; the other rows were.
 
 The top-level 200 ms sleeps run the middle of each receiver-off interval on a
 main clock slowed 64 times, to keep the suite short. The design keeps no time on
@@ -150,10 +150,8 @@ them without failing.
 
 | Item | Status |
 |---|---|
-| Endpoints near the clock | Timing is met at both corners. The worst routed main-clock setup path between registers has 245.1 ps of slack (`make pnr`), but 18 endpoints at the slow corner have less than a tenth of the period (161 ps), the worst at 98.1 ps. The ten worst run from the main reset port, which carries a 400 ps input delay, to the engine's state timer. Registering the reset inside the block would take the input delay off these paths, but it moves the reset timing of every port, so it was not done. |
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
-| GAP write one cycle late | A write of `GAP` reaches the transmitter demand in the fourth cycle after its access cycle, one cycle later than the interface document's section "Requests that meet" gives. `grant_gap_cycle` checks it to the cycle and fails, so it stands in the known-issues list. Every other row of that section names the test that reaches it, and two rows that the ports cannot meet as such say why. |
-| Figures not rerun | Coverage, `make synth`, `make pnr`, `make equiv`, `make gatesim` and the controller's mutants were not run again after the estimator and negotiation changes, so their figures are those of the release 1.0 RTL. |
+| Figures not rerun | Coverage and the controller's mutants were not run again after the estimator, negotiation and grant scheduler changes, so their figures are those of the release 1.0 RTL. |
 | CI time | The controller's part of CI should take at most 20 minutes on eight cores and 50 on two, so that the allocation engine has a third of the budget. It does not yet. The testbench's tests and shared sequences are now methods of one class, which the open simulator compiles once each, where it used to copy every task into each call site. The default coverage build went from 48.3 MB of C++ and 1,810 CPU-seconds of compile to 6.0 MB and 191 CPU-seconds, with gate optimization and `-O2` back on. The runs themselves now dominate. On a clean clone on eight cores, with other jobs loading the machine two to four times over (load average 13 to 34), the controller's steps took: lint 13 s (11 CPU-seconds, the allocation engine's builds included), design check 1 s, `make test` 2,722 s (5,431 CPU-seconds), `make coverage` 3,175 s (9,371), proofs 90 s (102) and mutants 109 s (457), 102 minutes and 256 CPU-minutes in all. Two coverage runs failed there and have been fixed since: `sleep_watchful_wander` ran into the 30-minute wall-clock limit of a run, now two hours (it took 1,599 s alone), and the reset tests' grant traffic filled the queue of the minimum build. Mutant d1m02 survived in both runs, because making the test class after the seed had moved the team simulator's random values, which is fixed as well. With those runs and `ctl_retry_exhausted`'s failed watch request added, the release RTL's figures are 784 of 797 lines, 605 of 620 branches and 53 of 53 cover points. The release took 51 minutes and 321 CPU-minutes. Held to two cores with two jobs, the same steps took 171 minutes and 248 CPU-minutes, past the 120-minute CI limit: lint 64 s, design check 5 s, `make test` 5,175 s (4,925 CPU-seconds) under the same load, `make coverage` 4,707 s (9,343) with the machine otherwise quiet, proofs 65 s and mutants 260 s. The sleep runs are the largest part in both simulators: `sleep_watchful_wander` takes 636 CPU-seconds in the open simulator, whose coverage build also spends about a fifth of its time in the assertion-control calls of the cover points and assertions. |
 
 ## Rubellite-DBA
