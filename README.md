@@ -104,10 +104,10 @@ otherwise.
 | Every grant with lead at least the warm-up has the transmitter on by its start | 0 reachable grants not served, over 1,262 checked in random trains with backpressure (three builds, three seeds each); 0 in trains across the local-time wrap and in the directed grant tests | `make test`, `grant_train`, `grant_time_wrap` |
 | Estimator within 2 ppm of the true ratio 64 frames after a 50 ppm step | +0.411 ppm and −0.012 ppm (unit; −0.215 ppm in the minimum build); acquisition from ±150 ppm +0.595 ppm and −0.640 ppm (unit) | `make test`, `unit_estimator_step_up`, `unit_estimator_step_down`, `unit_estimator_acquire_pos`, `unit_estimator_acquire_neg` |
 | Frame phase at wake within 1 µs (622 cycles), 200 ms sleeps, ±150 ppm, 1 ppm/s wander | 262.6 cycles (0.422 µs) worst over 52 sleeps from −150 to +150 ppm with ±1 ppm/s wander and a ±2 ppm ratio error | `make test`, `unit_timebase_core_sweep_200ms` |
-| The same at the top level, 200 ms sleeps at the extreme offsets | −9.3 cycles (+150 ppm) and −0.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
-| The same with 1 ppm/s of wander, one sleep in each direction | −22.3 cycles (+150 ppm) and +13.5 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150_wander`, `sleep_200ms_neg150_wander` |
-| The same in watchful sleep, eight 200 ms intervals with wander | 65.0 cycles worst over the eight wakes | `make test`, `sleep_watchful_wander` |
-| The same for the first 200 ms sleep after a reset | −16.2 (+150 ppm), −11.3 (−150 ppm), +18.6 (+20 ppm), −16.1 (−20 ppm), −22.9 cycles (+3 ppm) | `make test`, `sleep_after_reset_pos150`, `_neg150`, `_pos20`, `_neg20`, `_pos3` |
+| The same at the top level, 200 ms sleeps at the extreme offsets | −9.7 cycles (+150 ppm) and −0.6 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150`, `sleep_200ms_neg150` |
+| The same with 1 ppm/s of wander, one sleep in each direction | −22.7 cycles (+150 ppm) and +13.4 cycles (−150 ppm) | `make test`, `sleep_200ms_pos150_wander`, `sleep_200ms_neg150_wander` |
+| The same in watchful sleep, eight 200 ms intervals with wander | 88.5 cycles worst over the eight wakes | `make test`, `sleep_watchful_wander` |
+| The same for the first 200 ms sleep after a reset | −16.2 (+150 ppm), −11.2 (−150 ppm), +19.2 (+20 ppm), −16.0 (−20 ppm), −22.3 cycles (+3 ppm) | `make test`, `sleep_after_reset_pos150`, `_neg150`, `_pos20`, `_neg20`, `_pos3` |
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
 | Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
 | Cover points of the test plan | 53 of 53 hit | `make coverage` |
@@ -122,9 +122,12 @@ estimator start, the negotiation hand-over and the grant scheduler's GAP path
 have changed since, and those two targets have not been run again on the
 current RTL; the other rows were.
 
-The top-level 200 ms sleeps run the middle of each receiver-off interval on a
-main clock slowed 64 times, to keep the suite short. The design keeps no time on
-main cycles across the interval.
+The top-level sleep tests run the middle of each long receiver-off interval on
+a main clock slowed 256 times, from 8 sleep ticks after the entry to 24 before
+the timed wake, to keep the suite short. The design keeps no time on main
+cycles across the interval. Tests whose checks need the main clock at its true
+error all through an interval (`sleep_main_error`, `pair_snapshot_crossing`,
+the wrap tests) keep it, and the test plan lists which do which.
 
 ## Release 1.0
 
