@@ -76,7 +76,7 @@ RUN_TIMEOUT ?= 7200
 # the seed of each line, whatever SIM selects. It uses the coverage builds, so
 # that make coverage takes them over unchanged.
 test:
-	python3 dv/tests/check_regs_header.py
+	python3 dv/tests/check_regs_header.py --out $(OUT)/regs_header
 	@status=0; \
 	SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --list dv/tests/cases/regress.list \
@@ -90,7 +90,7 @@ test:
 	  --known dv/tests/cases/known_issues.list --simulator verilator --out $(COVERAGE_OUT) --jobs $(JOBS) \
 	  --only '$(ONLY)' --allow-empty --reuse || status=1; \
 	echo "allocation engine"; \
-	python3 dv/tests/check_dba_regs_header.py || status=1; \
+	python3 dv/tests/check_dba_regs_header.py --out $(OUT)/dba_regs_header || status=1; \
 	SIM_COMPILE='$(DBA_SIM_COMPILE)' SIM_RUN='$(DBA_SIM_RUN)' \
 	  python3 dv/scripts/run_regress.py --block dba --list dv/tests/cases/dba_regress.list \
 	  --known dv/tests/cases/dba_known_issues.list --simulator $(SIM) --out $(OUT)/test-dba-$(SIM) \
