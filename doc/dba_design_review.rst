@@ -182,6 +182,24 @@ Findings
        and causes in the frame start cycle. Their other terms come from flops,
        so the path from ``i_frame_start`` gains only a gate.
      - ``dba_overrun_cycle`` (the overrun only)
+   * - D20
+     - A ``CTRL.ENABLE`` write accepted in the cycle of a frame start was
+       taken after it. A clear in that cycle still let the frame start build,
+       and a set left it ignored, because the frame unit read the enable
+       register, which a write changes only at the end of its access cycle.
+     - low
+     - The register block decodes a write to ``CTRL`` with byte 0 strobed in
+       the setup cycle, where APB4 already holds the address, direction,
+       strobes and data, and registers it with the written bit. In the access
+       cycle that flop, with ``PSEL`` and ``PENABLE``, selects the written
+       bit for the frame unit, so the write decode stays off the path to the
+       build decision. An assertion checks that this bit equals the register
+       after every access cycle. ``FRAME_WORDS``, ``DBRU_WORDS``,
+       ``PLOAMU_WORDS`` and ``OVERHEADn`` needed no change, because the build
+       takes them in the cycle after its frame start, when a write of the
+       frame start cycle has landed.
+     - ``dba_enable_at_frame`` (a set and a clear a cycle before, in and
+       after the frame start cycle)
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the

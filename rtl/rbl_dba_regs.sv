@@ -227,6 +227,29 @@ module rbl_dba_regs
     endcase
   end
 
+  // CTRL.ENABLE for the frame unit. A frame start in the access cycle of a
+  // CTRL write must see the written value, but the access-cycle write decode
+  // from i_pwrite is too slow to sit in front of the build decision. APB4
+  // holds the address, direction, strobes and data from setup to access, so
+  // we decode the write in the setup cycle and only mux in the access cycle.
+  logic ctrl_setup_r;
+  logic ctrl_value_r;
+  logic ctrl_access;
+  logic enable_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_setup_r <= 1'b0;
+      ctrl_value_r <= 1'b0;
+    end else begin
+      ctrl_setup_r <= answer && i_pwrite && setup_addr == ADDR_CTRL && i_pstrb[0];
+      ctrl_value_r <= i_pwdata[CTRL_ENABLE];
+    end
+  end
+
+  assign ctrl_access = ctrl_setup_r && i_psel && i_penable;
+  assign enable_live = ctrl_access ? ctrl_value_r : enable_r;
+
   // Writes, in the access cycle
   logic write_enable;
   logic [ADDR_W-1:0] access_addr;
@@ -492,7 +515,7 @@ module rbl_dba_regs
   assign o_pready = pready_r && i_rst_n;
   assign o_pslverr = pslverr_r;
   assign o_irq = irq_r;
-  assign o_enable = enable_r;
+  assign o_enable = enable_live;
   assign o_regs_cfg = '{
           frame_words: frame_words_r,
           dbru_words: dbru_words_r,
@@ -534,6 +557,15 @@ module rbl_dba_regs
       tbl_data_r
   ) : 1'b1))
   else $error("table command changed in flight");
+
+  // The enable seen by the frame unit in an access cycle is the value that
+  // CTRL.ENABLE takes at its end
+  assert property (i_psel && i_penable |=> enable_r == $past(enable_live))
+  else $error("CTRL.ENABLE for the frame unit differs from the register");
+
+  // A setup-phase CTRL write always meets its access cycle answered
+  assert property (ctrl_setup_r |-> pready_r)
+  else $error("CTRL write decoded without an access cycle");
 
   // A counter never wraps
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter_check
