@@ -237,17 +237,17 @@ in the team simulator unless the table says otherwise.
 
 | Target | Measured | Make target, test |
 |---|---|---|
-| Every map holds exactly the reference model's beats | every beat of every map checked in 107 runs of the three builds (and the `gwrap` build), and in 4 runs from random register values in the open simulator | `make test`, every `dba_*` test |
+| Every map holds exactly the reference model's beats | every beat of every map checked in 125 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
 | Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
 | Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
 | Surplus shares within 5 % of weight over 256 maps | worst 0.07 % (minimum), 4.69 % (default), 3.88 % (maximum) | `make test`, `dba_surplus_saturation` |
 | No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds | `make test`, `dba_surplus_saturation` |
-| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,470 of 2,048 (minimum), 6,354 of 6,656 (default), 16,565 of 25,088 (maximum) | `make test`, `dba_soak` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,470 of 2,050 (minimum), 6,354 of 6,658 (default), 16,565 of 25,090 (maximum), each bound with two cycles added for the one report still waiting at a frame start, as the specification allows | `make test`, `dba_soak` |
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 waived with its reason | `make mutants` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 24,558 cells, 6,609 registers, 13,006.6 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 165.7 ps to spare by the synthesis tool's layout estimate, −79.4 ps worst before repair on unbuffered high-fan-out nets | `make synth-dba` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 24,597 cells, 6,609 registers, 13,010.3 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 176.5 ps to spare by the synthesis tool's layout estimate, −82.9 ps worst before repair, on the map buffer's RAM address | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
 soon as a map has been read in the long tests, instead of every 77,760, to
@@ -259,6 +259,5 @@ keep the runs short.
 |---|---|
 | Build time close to its bound | The default build's worst build, 6,354 cycles in `dba_soak`, is at 95 % of its bound. The surplus pipeline drains cost about 17 cycles a pass. |
 | Surplus share near its limit | The default build's worst share error is 4.69 % against 5 %, for a weight-1 entry that takes fill-pass leftovers in table order. The model gives the same maps, so it comes from the specified algorithm. Another weight set could cross 5 %. |
-| Frame start in the publish cycle | The specification makes it an overrun, but no test aims a frame start at that cycle. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
-| Not run | Layout, equivalence and gate-level runs of this block, coverage in the open simulator, and the random-register-value share in the minimum and maximum builds. |
+| Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
