@@ -174,7 +174,6 @@ task automatic test_meet_status_read();
   int switched;
   longint base;
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
-  model_on = 1'b0;
   reg_write(ADDR_THRESH_BASE, 32'd100);
   olt_allow(3'b001);
   seen_state = '0;
@@ -303,7 +302,6 @@ endtask
 
 task automatic test_meet_timed_wake_cause();
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(0));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd2);
   reg_write(ADDR_T_SLEEP, 32'd0);
@@ -604,10 +602,6 @@ endtask
 
 task automatic test_meet_sync_tx();
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(400));
-  // The reference model expects a TX domain whose walk rise meets the sync
-  // drop to fall a cycle earlier than the output gate drops it, so the checks
-  // here are our own and the bench's port checks.
-  model_on = 1'b0;
   reg_write(ADDR_THRESH_BASE, 32'd100);
   reg_write(ADDR_IRQ_ENABLE, 32'hFF);
   olt_allow(3'b001);
@@ -687,9 +681,9 @@ endtask
 // follows the demand a cycle later. With the old GAP bridging and the new one
 // not, demand is low from max(end, W + 3) for a write with access cycle W,
 // where end is the cycle whose local time is the end of the burst ahead, and
-// the request falls a cycle later. The grant model reads a GAP write as
-// applying to the whole bridge, so writes more than a few cycles after the
-// end would be judged against the new value throughout.
+// the request falls a cycle later. That formula holds only while the new GAP
+// no longer covers the distance left to the next turn-on, which the offsets
+// used here keep true.
 
 task automatic meet_gap_round(input int offset, input string what);
   logic [TIME_W-1:0] start_ahead;
@@ -998,7 +992,6 @@ endtask
 task automatic test_meet_snapshot_reset();
   sleep_set_osc(-60.0, 0.0);
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(40));
-  model_on = 1'b0;
   sleep_model_frames();
   for (int pass = 0; pass < 6; pass++) begin
     string what;
@@ -1095,7 +1088,6 @@ task automatic test_meet_timed_wake_aware();
   int latency;
   longint tick_edge;
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(0));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd2);
   reg_write(ADDR_T_SLEEP, 32'd0);
@@ -1179,7 +1171,6 @@ endtask
 
 task automatic test_meet_arm_given_up();
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(8));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd2);
   reg_write(ADDR_WARMUP, 32'd2000);
@@ -1252,7 +1243,6 @@ endtask
 
 task automatic test_meet_arm_sleep_down();
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(40));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd4);
   reg_write(ADDR_WARMUP, 32'd2000);
@@ -1372,7 +1362,6 @@ task automatic test_meet_watch_expiry_arm();
   int frames;
   frames = 10;
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(frames));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd1);
   reg_write(ADDR_T_SLEEP, 32'd0);

@@ -1136,7 +1136,6 @@ task automatic test_sleep_late_osc_start();
   u_osc.start_late(start_ps);
   u_osc.set_offset_ppm(-135.0);
   u_osc.set_wander_ppm_per_s(0.8);
-  model_on = 1'b0;
 
   // Main reset released at once, the sleep reset held
   rst_n <= 1'b0;

@@ -134,7 +134,6 @@ task automatic test_wander_est_start(input real offset, input real main_ppm);
   string errors;
   errors = "";
   sleep_set_osc(offset, 0.0);
-  model_on = 1'b0;
 
   // power-up in each release order, ending with the sleep domain first
   boot(MAIN_FIRST);
