@@ -114,13 +114,13 @@ otherwise.
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,982 cells, 7,668 registers, area 4,316.7 µm²; met with 170 ps to spare by the synthesis tool's layout estimate, +8.7 ps worst and 0 total negative slack before repair | `make synth` |
 | Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 256.7 ps (WC) and 526.4 ps (BC), hold 54.7 ps (WC) and 5.6 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,846 cells, 5,798.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
-| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived with their reasons | `make mutants` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 2 proved equivalent, 3 waived with their reasons (d1m11, whose proof did not finish on the current negotiation unit, d1m20 and d1m26) | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
-The rows for coverage and mutants were measured on the release 1.0 RTL. The
-estimator start, the negotiation hand-over and the grant scheduler's GAP path
-have changed since, and those two targets have not been run again on the
-current RTL; the other rows were.
+The coverage rows were measured on the release 1.0 RTL. The estimator start,
+the negotiation hand-over and the grant scheduler's GAP path have changed
+since, and coverage has not been run again in full on the current RTL; the
+other rows were.
 
 The top-level sleep tests run the middle of each long receiver-off interval on
 a main clock slowed 256 times, from 8 sleep ticks after the entry to 24 before
@@ -154,7 +154,7 @@ them without failing.
 | Item | Status |
 |---|---|
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
-| Figures not rerun | Coverage and the controller's mutants were not run again after the estimator, negotiation and grant scheduler changes, so their figures are those of the release 1.0 RTL. |
+| Figures not rerun | Coverage was not run again in full after the estimator, negotiation and grant scheduler changes, so its figures are those of the release 1.0 RTL. |
 | CI time | The controller's part of CI should take at most 20 minutes on eight cores and 50 on two, so that the allocation engine has a third of the budget. It does not yet. The testbench's tests and shared sequences are now methods of one class, which the open simulator compiles once each, where it used to copy every task into each call site. The default coverage build went from 48.3 MB of C++ and 1,810 CPU-seconds of compile to 6.0 MB and 191 CPU-seconds, with gate optimization and `-O2` back on. The runs themselves now dominate. On a clean clone on eight cores, with other jobs loading the machine two to four times over (load average 13 to 34), the controller's steps took: lint 13 s (11 CPU-seconds, the allocation engine's builds included), design check 1 s, `make test` 2,722 s (5,431 CPU-seconds), `make coverage` 3,175 s (9,371), proofs 90 s (102) and mutants 109 s (457), 102 minutes and 256 CPU-minutes in all. Two coverage runs failed there and have been fixed since: `sleep_watchful_wander` ran into the 30-minute wall-clock limit of a run, now two hours (it took 1,599 s alone), and the reset tests' grant traffic filled the queue of the minimum build. Mutant d1m02 survived in both runs, because making the test class after the seed had moved the team simulator's random values, which is fixed as well. With those runs and `ctl_retry_exhausted`'s failed watch request added, the release RTL's figures are 784 of 797 lines, 605 of 620 branches and 53 of 53 cover points. The release took 51 minutes and 321 CPU-minutes. Held to two cores with two jobs, the same steps took 171 minutes and 248 CPU-minutes, past the 120-minute CI limit: lint 64 s, design check 5 s, `make test` 5,175 s (4,925 CPU-seconds) under the same load, `make coverage` 4,707 s (9,343) with the machine otherwise quiet, proofs 65 s and mutants 260 s. The sleep runs are the largest part in both simulators: `sleep_watchful_wander` takes 636 CPU-seconds in the open simulator, whose coverage build also spends about a fifth of its time in the assertion-control calls of the cover points and assertions. |
 
 ## Rubellite-DBA
@@ -246,7 +246,7 @@ in the team simulator unless the table says otherwise.
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
-| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 waived with its reason | `make mutants` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset (a1m20) | `make mutants` |
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 24,597 cells, 6,609 registers, 13,010.3 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 176.5 ps to spare by the synthesis tool's layout estimate, −82.9 ps worst before repair, on the map buffer's RAM address | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
