@@ -137,9 +137,8 @@ requirements are measured by `make test` with the figures above, and no hang or
 data corruption is known.
 
 For the release, CI ran on a clean clone (lint, design check, `make test`,
-`make coverage`, proofs and mutants, which passed in 51 minutes on eight cores; with the
-restructured testbench the same steps took 102 minutes on eight cores of a shared machine, as
-the known issues say), and `make synth`,
+`make coverage`, proofs and mutants, which passed in 51 minutes on eight cores; the
+known issues give the CI time of the current suite), and `make synth`,
 `make pnr`, `make equiv` and `make gatesim` were run on the released RTL and
 pass. Not run: a DRC or LVS sign-off beyond the router's own check, timing at
 more than one RC corner, gate-level runs with delays, the layout of the minimum
@@ -155,7 +154,7 @@ them without failing.
 |---|---|
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Figures not rerun | Coverage was not run again in full after the estimator, negotiation and grant scheduler changes, so its figures are those of the release 1.0 RTL. |
-| CI time | The controller's part of CI should take at most 20 minutes on eight cores and 50 on two, so that the allocation engine has a third of the budget. It does not yet. The testbench's tests and shared sequences are now methods of one class, which the open simulator compiles once each, where it used to copy every task into each call site. The default coverage build went from 48.3 MB of C++ and 1,810 CPU-seconds of compile to 6.0 MB and 191 CPU-seconds, with gate optimization and `-O2` back on. The runs themselves now dominate. On a clean clone on eight cores, with other jobs loading the machine two to four times over (load average 13 to 34), the controller's steps took: lint 13 s (11 CPU-seconds, the allocation engine's builds included), design check 1 s, `make test` 2,722 s (5,431 CPU-seconds), `make coverage` 3,175 s (9,371), proofs 90 s (102) and mutants 109 s (457), 102 minutes and 256 CPU-minutes in all. Two coverage runs failed there and have been fixed since: `sleep_watchful_wander` ran into the 30-minute wall-clock limit of a run, now two hours (it took 1,599 s alone), and the reset tests' grant traffic filled the queue of the minimum build. Mutant d1m02 survived in both runs, because making the test class after the seed had moved the team simulator's random values, which is fixed as well. With those runs and `ctl_retry_exhausted`'s failed watch request added, the release RTL's figures are 784 of 797 lines, 605 of 620 branches and 53 of 53 cover points. The release took 51 minutes and 321 CPU-minutes. Held to two cores with two jobs, the same steps took 171 minutes and 248 CPU-minutes, past the 120-minute CI limit: lint 64 s, design check 5 s, `make test` 5,175 s (4,925 CPU-seconds) under the same load, `make coverage` 4,707 s (9,343) with the machine otherwise quiet, proofs 65 s and mutants 260 s. The sleep runs are the largest part in both simulators: `sleep_watchful_wander` takes 636 CPU-seconds in the open simulator, whose coverage build also spends about a fifth of its time in the assertion-control calls of the cover points and assertions. |
+| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. It is not met. Measured on clean clones of main with the steps of `.ci/run`, on an eight-core machine split in two: held to cores 0 and 1 with two jobs (the tree before the allocation engine's enable fix and before ten tests turned the reference model on, which changes no run's length), lint took 16 s, the design check 1 s and `make test` 2,771 s (5,470 CPU-seconds), and `make coverage` had used 28 minutes and finished 21 of its runs when the measurement had to stop, so the whole run takes well over 75 minutes. On the other six cores at the same time, this main took 13 s, 1 s and 1,168 s (5,576 CPU-seconds) for the same three steps, and its coverage step was still running. The last CI run on eight otherwise idle cores, on the previous main, took 2,553 s from lint to the proofs. Since then the open simulator's builds use link-time optimization (a 200 ms sleep run from 314 s to 207 s on an idle machine, compile from 191 to 224 CPU-seconds for a build of 6.4 MB of C++, where the old testbench's build was 48.3 MB and 1,810 CPU-seconds), the bench does less work per cycle with the same checks (that run a further 29 % shorter in the open simulator, no change measurable in the team simulator), the cover points are sampled only at edges where one can hold, and every long receiver-off interval runs its middle on a main clock slowed 256 times, which about halves the longest runs in both simulators. What remains is mostly the team simulator's `make test`, about 5,300 CPU-seconds, much of it the 128 in-sync settle frames of the 200 ms sleeps, and the open simulator's coverage list, which still spends about an eighth of its time in the assertion-control calls of the RTL's assertions. |
 
 ## Rubellite-DBA
 
