@@ -82,7 +82,8 @@ module rbl_dba_frame
 
   // Refused frame starts go out in the frame start cycle, unregistered, because
   // a counter or cause clear written in that cycle must meet them there. The
-  // other terms all come from flops, so i_frame_start only adds an AND gate.
+  // other terms come from flops, or for the enable from a flop through the
+  // register block's access-cycle mux, so the path stays a few gates long.
   logic overrun;
   logic skipped;
 
