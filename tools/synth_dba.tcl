@@ -61,42 +61,14 @@ report_cell_usage -flat > $out/cells_flat.rpt
 report_checks -group_count 20 > $out/timing.rpt
 write_netlist $out/rbl_dba.v
 
-# Summary from the reports. A line that is not found stops the run.
-proc report_text {path} {
-  set file [open $path]
-  set text [read $file]
-  close $file
-  return $text
-}
-
-proc report_value {path pattern} {
-  if {![regexp -line -- $pattern [report_text $path] -> value]} {
-    error "$path: no line matches '$pattern'"
-  }
-  return $value
-}
-
-set cells [report_value $out/results.rpt {^cells (\d+)$}]
-set registers [report_value $out/results.rpt {^registers (\d+)$}]
-set area [report_value $out/results.rpt {^area ([-0-9.]+)$}]
-set ideal_slack [report_value $out/results.rpt {^worst slack ([-0-9.]+)$}]
-set ideal_tns [report_value $out/results.rpt {^total negative slack ([-0-9.]+)$}]
-
-# The estimate gives each path's slack against the aim, so the share that the
-# aim keeps back is added to the least of them
-set reserve [report_value $out/estimate.rpt {^Module rbl_dba: period [0-9.]+, of which the aim leaves ([0-9.]+) unused}]
-set path_slacks [regexp -all -inline -line -- {^Path from .*, slack ([-0-9.]+)$} \
-  [report_text $out/estimate.rpt]]
-if {[llength $path_slacks] == 0} {
-  error "$out/estimate.rpt: no path"
-}
-set least {}
-foreach {line slack} $path_slacks {
-  if {$least eq "" || $slack < $least} {
-    set least $slack
-  }
-}
-set estimate_slack [expr {$least + $reserve}]
+source [file join [file dirname [info script]] synth_summary.tcl]
+set results [results_summary $out]
+set estimate_slack [estimate_slack $out/estimate.rpt rbl_dba]
+set cells [dict get $results cells]
+set registers [dict get $results registers]
+set area [dict get $results area]
+set ideal_slack [dict get $results ideal_slack]
+set ideal_tns [dict get $results ideal_tns]
 
 set macros {}
 set macro_area 0.0
@@ -118,3 +90,4 @@ puts "memory macros        [join $macros {, }]"
 puts [format "worst slack          %.1f ps by the layout estimate" $estimate_slack]
 puts [format "                     %.1f ps worst, %.1f ps total, ideal clocks before repair" \
   $ideal_slack $ideal_tns]
+require_timing $estimate_slack
