@@ -140,7 +140,7 @@ coverage:
 
 synth:
 	mkdir -p $(OUT)/synth
-	$(SYNTH_CMD) 2>&1 | tee $(OUT)/synth/synth.log
+	set -o pipefail; $(SYNTH_CMD) 2>&1 | tee $(OUT)/synth/synth.log
 
 synth-dba:
 	mkdir -p $(OUT)/synth-dba
