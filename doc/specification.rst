@@ -126,7 +126,7 @@ moves on to the mode's low-power state once every condition below holds:
 
 For cyclic and watchful sleep the engine asks the timebase to arm the coming
 receiver-off interval as soon as the first three conditions and "no grant
-queued" hold, and then waits for the armed flag.
+queued" hold and no wake cause is pending, and then waits for the armed flag.
 
 The low-power states behave as follows.
 
@@ -191,6 +191,9 @@ A few rules fix the engine's behaviour cycle by cycle.
 
 * A timer expires in the cycle of its N-th frame strobe after the cycle it was
   started in. A strobe in the starting cycle does not count.
+* A timer that a transition starts is started in the cycle in which the
+  transition is decided, the last cycle of the old state, with the register
+  value of that cycle.
 * After reset the hold timer is started with ``T_HOLD`` in the first cycle. No
   frame strobe can fall in that cycle, because the frame timer leaves reset
   with the engine, so the first strobe after reset counts.
@@ -282,8 +285,9 @@ timed out counts as finished. If the synchronized acknowledgment of a finished
 domain with its request high falls, that is a dropped acknowledgment: the fault
 bit is set, it is counted and interrupts, and the request stays high.
 
-When the wanted level of the domain in flight flips, its request reverses in the
-next cycle. This reversal is the first power request of a wake. The PMU will
+When the wanted level of a domain in flight flips, its request reverses in the
+next cycle, unless the dependency order holds it back (see the cycle-level
+rules). This reversal is the first power request of a wake. The PMU will
 finish the transition it has started, so the domain stays in flight until its
 acknowledgment has reached the abandoned level and then the new level. The
 acknowledgment passing through the abandoned level is expected and is no fault.
@@ -313,14 +317,16 @@ the domain timed out meanwhile.
 
 The sequencer's cycle-level rules are these.
 
-* A transition ends when the sequencer's own model of the PMU contract, run
-  on the synchronized acknowledgment and on the request as the PMU saw it,
-  shows the domain idle at its request. For a plain transition that is the
-  synchronized acknowledgment equal to the request.
+* A transition ends in the first cycle in which the domain is settled, as
+  defined below. For a plain transition that is the synchronized
+  acknowledgment equal to the request.
 * Each domain has its own timeout counter. It is reloaded at every request
   change and at every acknowledgment change while the domain is in flight, so
   each leg of a round trip gets the full timeout. The fault pulse comes
   ``TIMEOUT`` + 1 cycles after the request change shows on ``o_pwr_req``.
+  After an acknowledgment change in flight the counter is loaded in the next
+  cycle, so the fault pulse comes ``TIMEOUT`` + 2 cycles after the synchronized
+  acknowledgment changes.
 * Every transition ends, acknowledged or timed out, within 2 x ``TIMEOUT`` + 4
   cycles. We count from 1 in the first cycle that shows the latest request
   change on ``o_pwr_req`` (or the first cycle of a take-down) up to the last
@@ -341,9 +347,12 @@ The sequencer's cycle-level rules are these.
 * After a timeout or a dropped acknowledgment the domain counts as finished
   until it settles or its request changes. Faults found in the same cycle are
   all counted, one per cycle, from a backlog of up to 63.
-* When several domains are in flight after a sync drop, a domain reverses up
-  only if nothing below it is in flight or still has to rise, and down only if
-  nothing above it is.
+* The fault pulse sets the domain's fault bit. The count and the power-fault
+  interrupt cause pulse from the backlog, the first in the cycle after the
+  fault pulse.
+* A domain in flight reverses up only when no domain below it is in flight or
+  still has to rise, and down only when no domain above it is in flight or
+  still has to fall. This holds with one domain in flight as with several.
 * No request changes in the first three cycles after reset, so the earliest
   change is in the fifth cycle. After that, any domain not in flight whose
   request is low and whose acknowledgment is high is taken down first, as
@@ -669,11 +678,15 @@ The rules below fix the scheduler to the cycle.
   transmit permission and receiver sync in the cycle whose local time is start
   minus 1. The served event or the miss report appears in the start cycle.
   The reason is state if transmission is not allowed, else sync if sync is low,
-  else late.
+  else late. At acceptance the reason is order if that applies, else past,
+  else lead.
 * For a record accepted after its turn-on time, demand rises 2 cycles after
   acceptance and ``o_pwr_req`` can follow one cycle later. Otherwise demand and
   burst rise in the turn-on cycle and last until end minus 1 (start minus 1 for
   a missed record). Demand is gated by the state's transmit permission.
+  A record decided after its start minus 1 (one with the same start as a
+  preceding record of size 0) holds demand and burst through its decision
+  cycle.
 * Misses found at acceptance are reported 2 cycles after acceptance at the
   earliest, in acceptance order. One report leaves per cycle, and a miss at a
   record's start takes precedence, so an acceptance miss waits at most
@@ -695,7 +708,7 @@ preceding record of size 0, and an acceptance miss displaced by a run of
 misses at consecutive starts. Each is still reported, at most a few cycles
 late.
 
-Burst-in-progress is high while a record that is not reported missed lies
+Burst-in-progress is high while the head record, not reported missed, lies
 between its turn-on time and its end. The engine holds every low-power entry
 until it clears. The engine also holds entry to asleep and watch-off while any
 record is queued.
