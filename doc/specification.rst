@@ -578,7 +578,10 @@ The rules below fix the timebase to the cycle.
 * Firing. The core fires at the first tick where the ticks since the reference
   tick times the ratio reach the early-wake point, never on the tick the arm
   lands. Ticks already past the reference are caught up at two per tick.
-* Arm timing. The armed flag rises 3 to 4 ticks after the request. A request
+* Arm timing. The arm lands on the fourth sleep edge after the request, or on
+  the fifth when the request comes less than 22 cycles before a sleep edge.
+  The armed flag rises 3 to 4 cycles after that edge, which is 3 ticks and 25
+  cycles to 4 ticks and 26 cycles after the request. A request
   while the sleep domain is down ends the transfer at once with the flag low. A
   new request supersedes one in progress.
 * Snapshots. The first snapshot follows the catch-up, then one every 4 ticks.
