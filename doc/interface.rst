@@ -177,6 +177,9 @@ power-fault interrupt cause, which does.
 Interrupt causes: bit 0 wake, 1 low-power entry, 2 power fault (timeout or
 dropped acknowledgment), 3 request failure, 4 oscillator fault, 5 grant miss,
 6 estimator re-initialization, 7 phase error recorded.
+Bit 0 sets with every counted wake, whether by a forced, remote, traffic,
+software or timebase cause. A move to active-held on a request failure sets
+bit 3 only.
 
 Wake causes in CAUSE: 0 none, 1 forced, 2 remote, 3 traffic, 4 software, 5
 timebase, 6 request failure.
@@ -216,7 +219,8 @@ Offset  Register      Bits    Field      Access  Reset, meaning
 0x05C   RATIO_INT     14:0    INT        RW      read: current ratio, 18,984;
                                                  write: load value, reset 18,984
 0x060   RATIO_FRAC    31:0    FRAC       RW      read: fraction captured by the
-                                                 last RATIO_INT read; write: load
+                                                 last RATIO_INT read, 0x60000000
+                                                 before the first; write: load
                                                  value, reset 0x60000000
 0x064   RATIO_LOAD    0       LOAD       W1P     load the staged ratio
 0x068   DRIFT_GUARD   15:0    CYCLES     RW      0x0BAA, cycles per frame, 8.8
@@ -346,7 +350,8 @@ Registers
        and the new value applies from the next start.
    * - ``RETRY`` written while a request is in flight
      - The new limit applies at the next expiry of the retry interval. The
-       new interval applies from the next send.
+       new interval applies from the next send. A send taken in the access
+       cycle of the write already uses the new interval.
 
 Engine
 ~~~~~~
@@ -547,6 +552,10 @@ Request port
    * - A new engine request while one is pending or in flight
      - The pending request is replaced, and the new request supersedes the one
        in flight. The engine never asks again for the type it has in flight.
+   * - A new engine request in the cycle the PLOAM engine takes the request on
+       the port
+     - The taken request goes in flight. The new request supersedes it, and the
+       supersede is counted.
    * - Acknowledgment in the cycle a retry interval expires
      - The acknowledgment wins. No retry or failure is counted.
    * - Acknowledgment in the cycle a new request supersedes the one in flight
