@@ -224,9 +224,12 @@ config     1       bits 13:0 fixed words, 19:16 service interval minus 1,
 config     2       bits 15:0 assured rate, 31:16 maximum rate (words a
                    frame)
 config     3       bits 15:0 assured bucket, 31:16 maximum bucket (words)
-state      0 to 3  ``state_t`` of the package in bits 119:0
-report     0 to 1  ``report_t`` in bits 48:0
-snapshot   0 to 1  ``snapshot_t`` in bits 32:0
+state      0 to 3  bits 119:96 ``G``, 95:80 assured credit, 79:64 maximum
+                   credit, 63:48 share remainder, 47:44 service-interval
+                   phase, 43:40 DBRu phase, 39:16 demand, 15:2 payload,
+                   1 DBRu due, 0 has a record
+report     0 to 1  bit 48 valid, bits 47:24 occupancy, 23:0 ``Gref``
+snapshot   0 to 1  bit 32 valid, bits 31:24 tag, 23:0 ``G``
 =========  ======  ========================================================
 
 Requests that meet
@@ -244,7 +247,9 @@ A table command and a build       A command accepted before the frame start
 A register write and a build      The build uses the values of
                                   ``FRAME_WORDS``, ``DBRU_WORDS``,
                                   ``PLOAMU_WORDS`` and ``OVERHEADn`` written
-                                  before its frame start.
+                                  before its frame start. A write whose
+                                  access cycle is the frame start cycle
+                                  counts as written before it.
 A report and pass 1 on one entry  A report accepted before the frame start
                                   is applied before pass 1 reads the entry.
                                   A later one waits until pass 1 ends.
