@@ -154,7 +154,8 @@ The directed-request queue holds 8 requests. At build start the requests
 accepted before the frame start are taken in order while they fit, and the
 first that does not fit stops the step. The rest stay queued in order for
 later maps. A request whose cost alone exceeds ``FRAME_WORDS`` can never be
-placed: it leaves the queue unplaced and counts ``CNT_DIRECTED_DROPPED``. A
+placed. When the step reaches it, it leaves the queue unplaced and counts
+``CNT_DIRECTED_DROPPED``, and the step goes on with the next request. A
 quiet window costs its ``words`` and makes no record. A directed allocation
 makes one record with size ``min(words, 16,383)`` and the request's Alloc-ID,
 flags and profile. Its PLOAMu words (``PLOAMU_WORDS`` when its PLOAMu flag is
@@ -347,7 +348,8 @@ Map output
 A published map is read once as beats: a header beat (sequence number and
 record count), then the records in start order, with ``last`` on the final
 beat (on the header of an empty map). The framer reads maps in the order they
-were published. A reset abandons any build and any map, and
+were published. A map is first offered in the fourth cycle after its publish
+cycle at the earliest. A reset abandons any build and any map, and
 ``o_map_valid`` is low from the first cycle of reset.
 
 Reset and init walk
