@@ -499,7 +499,10 @@ Power domains
    * - Raise and lower requests meeting mid-sequence (the target changes while
        a domain is in flight)
      - If the wanted level of the domain in flight flips, its request reverses
-       in the next cycle. Otherwise that transition finishes first. The walk
+       in the next cycle, unless the dependency order holds it back: it
+       reverses up only when no domain below it is in flight or still has to
+       rise, and down only when no domain above it is in flight or still has
+       to fall. Otherwise that transition finishes first. The walk
        then goes on with the new target, highest falling domain first, then
        lowest rising domain.
    * - A reversal before the PMU has finished the abandoned leg
