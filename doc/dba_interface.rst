@@ -137,42 +137,42 @@ Every register is 32 bits at a word address. Unlisted addresses answer with
 to read-only registers are ignored without an error, and ``IRQ_TEST`` reads
 as 0. A counter write clears the strobed bytes only.
 
-==========  ================  ====  ========  ===============================
-Offset      Name              Type  Reset     Fields
-==========  ================  ====  ========  ===============================
-0x000       ``ID``            RO    0x44420100  Block identity and version
-0x004       ``CTRL``          RW    0         bit 0 ``ENABLE``: frame starts
-                                              begin builds
-0x008       ``FRAME_WORDS``   RW    38,880    bits 15:0
-0x00C       ``DBRU_WORDS``    RW    2         bits 7:0
-0x010       ``PLOAMU_WORDS``  RW    12        bits 7:0
-0x014-0x020 ``OVERHEADn``     RW    64        bits 11:0, burst overhead of
-                                              profile ``n``
-0x030       ``TBL_INDEX``     RW    0         bits 12:0, entry (config,
-                                              state, report) or
-                                              ``entry * 8 + slot`` (snapshot)
-0x034-0x040 ``TBL_DATAn``     RW    0         Data words 0 to 3 of a table
-                                              entry
-0x044       ``TBL_CMD``       RW    0         write: bit 0 write, bits 5:4
-                                              table, starts a command; read:
-                                              bit 31 busy, bit 30 error of
-                                              the last command
-0x050       ``STATUS``        RO    0         bit 0 init done, bit 1 build
-                                              running, bit 2 a map has been
-                                              published, bits 15:8 sequence
-                                              number of the last published
-                                              map
-0x054       ``BUILD_LAST``    RO    0         bits 16:0, cycles of the last
-                                              build
-0x058       ``BUILD_WORST``   RO    0         bits 16:0, most cycles of a
-                                              build since reset
-0x060       ``IRQ_STATUS``    W1C   0         Sticky causes, bit positions
-                                              below
-0x064       ``IRQ_ENABLE``    RW    0         Cause enables
-0x068       ``IRQ_TEST``      WO    0         Writing 1 sets the cause
-0x080-0x0A4 ``COUNTERn``      RW    0         Saturating 32-bit event
-                                              counters; a write clears
-==========  ================  ====  ========  ===============================
+============  ================  ====  ==========  ===============================
+Offset        Name              Type  Reset       Fields
+============  ================  ====  ==========  ===============================
+0x000         ``ID``            RO    0x44420100  Block identity and version
+0x004         ``CTRL``          RW    0           bit 0 ``ENABLE``: frame starts
+                                                  begin builds
+0x008         ``FRAME_WORDS``   RW    38,880      bits 15:0
+0x00C         ``DBRU_WORDS``    RW    2           bits 7:0
+0x010         ``PLOAMU_WORDS``  RW    12          bits 7:0
+0x014-0x020   ``OVERHEADn``     RW    64          bits 11:0, burst overhead of
+                                                  profile ``n``
+0x030         ``TBL_INDEX``     RW    0           bits 12:0, entry (config,
+                                                  state, report) or
+                                                  ``entry * 8 + slot`` (snapshot)
+0x034-0x040   ``TBL_DATAn``     RW    0           Data words 0 to 3 of a table
+                                                  entry
+0x044         ``TBL_CMD``       RW    0           write: bit 0 write, bits 5:4
+                                                  table, starts a command; read:
+                                                  bit 31 busy, bit 30 error of
+                                                  the last command
+0x050         ``STATUS``        RO    0           bit 0 init done, bit 1 build
+                                                  running, bit 2 a map has been
+                                                  published, bits 15:8 sequence
+                                                  number of the last published
+                                                  map
+0x054         ``BUILD_LAST``    RO    0           bits 16:0, cycles of the last
+                                                  build
+0x058         ``BUILD_WORST``   RO    0           bits 16:0, most cycles of a
+                                                  build since reset
+0x060         ``IRQ_STATUS``    W1C   0           Sticky causes, bit positions
+                                                  below
+0x064         ``IRQ_ENABLE``    RW    0           Cause enables
+0x068         ``IRQ_TEST``      WO    0           Writing 1 sets the cause
+0x080-0x0A4   ``COUNTERn``      RW    0           Saturating 32-bit event
+                                                  counters; a write clears
+============  ================  ====  ==========  ===============================
 
 ============  ===  ==============  ==========================================
 Counter       n    Cause bit       Event

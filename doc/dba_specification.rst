@@ -41,13 +41,13 @@ map ``m``       The map of the ``m``-th build since reset, counted from 0.
 Parameters
 ----------
 
-=============  =======  =======  =======  ====================================
-Parameter      Minimum  Default  Maximum  Meaning
-=============  =======  =======  =======  ====================================
-``NUM_ALLOC``  64       256      1,024    Entries of the allocation table
-``NUM_ONU``    16       64       256      ONUs
-``MAP_RECORDS``  64     256      512      Records a map can hold
-=============  =======  =======  =======  ====================================
+===============  =======  =======  =======  ====================================
+Parameter        Minimum  Default  Maximum  Meaning
+===============  =======  =======  =======  ====================================
+``NUM_ALLOC``    64       256      1,024    Entries of the allocation table
+``NUM_ONU``      16       64       256      ONUs
+``MAP_RECORDS``  64       256      512      Records a map can hold
+===============  =======  =======  =======  ====================================
 
 The three columns are the shipped builds (``rtl/rbl_dba_min.f``,
 ``rtl/rbl_dba_default.f``, ``rtl/rbl_dba_max.f``). ``NUM_ALLOC`` and
@@ -56,24 +56,24 @@ The three columns are the shipped builds (``rtl/rbl_dba_min.f``,
 Units
 -----
 
-==================  ==========================================================
-Unit                Job
-==================  ==========================================================
-``rbl_dba_frame``   Build control: build start, the pass sequence, map
-                    numbers, build time, overruns and skipped maps, the
-                    register values taken at build start, the slot phase
-``rbl_dba_tables``  The config, state, report and snapshot RAMs with their
-                    slot multiplexers, the init walk and the software port
-``rbl_dba_report``  Report intake, the report FIFO, the window check and the
-                    snapshot lookup
-``rbl_dba_pass``    Pass 1 and the surplus passes with the serial divider
-``rbl_dba_layout``  The directed-request queue and the layout walk: start
-                    times, flags, records, grant counters and snapshots
-``rbl_dba_map_out`` Two map buffers and the beat stream to the framer
-``rbl_dba_onu``     Per-ONU state from the ONU event port
-``rbl_dba_regs``    APB4 registers, indirect table access, interrupt,
-                    counters
-==================  ==========================================================
+====================  ==========================================================
+Unit                  Job
+====================  ==========================================================
+``rbl_dba_frame``     Build control: build start, the pass sequence, map
+                      numbers, build time, overruns and skipped maps, the
+                      register values taken at build start, the slot phase
+``rbl_dba_tables``    The config, state, report and snapshot RAMs with their
+                      slot multiplexers, the init walk and the software port
+``rbl_dba_report``    Report intake, the report FIFO, the window check and the
+                      snapshot lookup
+``rbl_dba_pass``      Pass 1 and the surplus passes with the serial divider
+``rbl_dba_layout``    The directed-request queue and the layout walk: start
+                      times, flags, records, grant counters and snapshots
+``rbl_dba_map_out``   Two map buffers and the beat stream to the framer
+``rbl_dba_onu``       Per-ONU state from the ONU event port
+``rbl_dba_regs``      APB4 registers, indirect table access, interrupt,
+                      counters
+====================  ==========================================================
 
 Tables
 ------
