@@ -82,7 +82,9 @@ make gatesim  # release: reset check and ctl_doze_cycle on both netlists
 ```
 
 `make pnr`, `make equiv` and `make gatesim` run outside CI, in that order,
-because the last two read the netlists of `make pnr`.
+because the last two read the netlists of `make pnr`. `make synth` and
+`make synth-dba` fail when synthesis fails or when the slack at 622.08 MHz by
+the synthesis tool's layout estimate is negative.
 
 `make test` is the test command. `make test SIM=verilator` runs the same
 suite in Verilator, and `ONLY=<regex>` selects runs. `make test` also runs a
