@@ -464,15 +464,30 @@ number of ticks from S0 to S1. At ±150 ppm the reset ratio is off by about
 inside the outlier threshold, and no outlier is counted after a start.
 
 After a receiver-off interval the reload also corrects the ratio, so that
-wander accumulated over many sleeps is removed. The correction is the interval
-error divided by the ticks N since the last in-sync strobe the estimator took.
-The interval error is e less the local time between those two strobes, reduced
-modulo 77,760 into the range -38,880 to +38,880. Because whole frames lie
-between two in-sync strobes, the main clock's drift while the receiver was off
-drops out, and only the error of the ratio remains. Both divisions are serial.
-No correction is made when no strobe was taken since reset, a freeze or a load,
-when N is 0 or saturated, or when the correction exceeds
-``EST_OUTLIER.THRESH`` cycles per tick.
+wander accumulated over many sleeps is removed. N is the number of ticks from
+the latest tick at the last in-sync strobe the estimator took to the latest
+tick at the reload. The interval error is e less the local time between those
+two strobes, reduced modulo 77,760 into the range -38,880 to +38,880. Because
+whole frames lie between two in-sync strobes, the main clock's drift while the
+receiver was off drops out, and only the error of the ratio remains. The ratio
+gains the interval error divided by N, which makes it the interval's own mean
+ratio. Both divisions are serial.
+
+The interval error is a whole number of cycles, and even with an exact ratio
+it is off by up to a cycle and a half, because the stamps lie 2 to 3 cycles
+after their tick edges and e is rounded. It is off by a little more when the
+last strobe was an ordinary update, since the prediction took only Kp of that
+update's error. One cycle of interval error moves the ratio by 52.7/N ppm,
+which for N = 4 is 13.2 ppm, far beyond the 4.8 ppm that a 200 ms sleep
+leaves for the ratio. The correction is therefore made only when N is at least
+32, where one cycle is 1.65 ppm. With N below 32 the reload leaves the ratio
+exactly as it was, and the next interval's N counts from this reload, so short
+wakes never move the ratio however many there are. A correction replaces the
+ratio by its interval's mean rather than adding to an earlier step, so the
+quantization does not build up over repeated wakes either. No correction is
+made either when no strobe was taken since reset, a freeze or a load, when N
+is saturated, or when the correction exceeds ``EST_OUTLIER.THRESH`` cycles per
+tick.
 
 The estimator's cycle-level rules are these. It takes its frame strobe from
 ``i_frame_sync`` registered once, one cycle after the port, and the cycle

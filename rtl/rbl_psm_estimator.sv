@@ -4,8 +4,9 @@
 // tick into a PI loop (Kp into the prediction, Ki into the ratio) with outlier
 // rejection and a lock flag. After a receiver-off interval or a sync loss the
 // prediction is reloaded from the latest stamp. After a receiver-off interval
-// the ratio also takes the interval's error divided by its ticks, with the main
-// clock's drift while the receiver was off folded out against the frame grid.
+// of at least 32 ticks the ratio also takes the interval's error divided by its
+// ticks, with the main clock's drift while the receiver was off folded out
+// against the frame grid.
 module rbl_psm_estimator
   import rbl_psm_pkg::*;
 #(
@@ -66,6 +67,12 @@ module rbl_psm_estimator
   localparam logic [TICKS_W-1:0] TICKS_MAX = '1;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
+  // The interval error is off by a cycle or two even with an exact ratio
+  // (stamp offsets and the rounding of e), and over N ticks one cycle moves
+  // the ratio by 52.7/N ppm. Below 32 ticks we keep the ratio rather than take
+  // that step, as repeated short wakes would otherwise walk it away.
+  localparam logic [TICKS_W-1:0] CORRECT_MIN_TICKS = TICKS_W'(32);
+
   // One local-time wrap moves the frame grid back by 2^32 mod 77,760 cycles.
   // The grid offset is a whole number of frames that keeps the interval sum
   // positive for any stamp error and local-time difference.
@@ -104,6 +111,7 @@ module rbl_psm_estimator
   logic ref_valid_r;
   logic [TICKS_W-1:0] ticks_since_r;
   logic ticks_full_r;
+  logic ticks_enough_r;
   logic [TIME_W-1:0] take_time_r;
   logic time_high_r;
   logic [PHASE_W-1:0] wrap_shift_r;
@@ -349,6 +357,7 @@ module rbl_psm_estimator
       ref_valid_r <= 1'b0;
       ticks_since_r <= '0;
       ticks_full_r <= 1'b0;
+      ticks_enough_r <= 1'b0;
       time_high_r <= 1'b0;
       wrap_shift_r <= '0;
     end else begin
@@ -371,11 +380,15 @@ module rbl_psm_estimator
       end
 
       if (take) begin
-        ticks_since_r <= TICKS_W'(tick_commit);
-        ticks_full_r  <= 1'b0;
+        ticks_since_r  <= TICKS_W'(tick_commit);
+        ticks_full_r   <= 1'b0;
+        ticks_enough_r <= 1'b0;
       end else if (tick_commit && !ticks_full_r) begin
         ticks_since_r <= ticks_since_r + 1'b1;
         ticks_full_r  <= ticks_since_r == TICKS_MAX - 1'b1;
+        if (ticks_since_r == CORRECT_MIN_TICKS - 1'b1) begin
+          ticks_enough_r <= 1'b1;
+        end
       end
 
       time_high_r <= i_local_time[TIME_W-1];
@@ -575,7 +588,7 @@ module rbl_psm_estimator
     end else begin
       if (take) begin
         reload_mode_r <= need_reload_r;
-        correct_mode_r <= need_reload_r && was_off_r && ref_valid_r && ticks_since_r != '0
+        correct_mode_r <= need_reload_r && was_off_r && ref_valid_r && ticks_enough_r
             && !ticks_full_r;
       end
       if (state_r == SEQ_GRID_DIV && div_done) begin
@@ -765,6 +778,21 @@ module rbl_psm_estimator
   // A folded interval error stays within half a frame
   a_fold_range :
   assert property (state_r == SEQ_GRID_DIV && div_done |-> fold_magnitude <= HALF_FRAME);
+
+  // The threshold flag follows the tick count
+  a_ticks_enough :
+  assert property (ticks_enough_r == (ticks_since_r >= CORRECT_MIN_TICKS));
+
+  // The rate divide runs only over an interval long enough to correct from
+  a_correct_min_ticks :
+  assert property (div_start && state_r == SEQ_GRID_DIV |-> div_divisor >= CORRECT_MIN_TICKS);
+
+  // A reload without a correction leaves the ratio as it was
+  logic plain_reload;
+  assign plain_reload = reload_mode_r && !correct_mode_r && state_r != SEQ_IDLE;
+
+  a_plain_reload_ratio :
+  assert property (plain_reload && !i_ratio_load |=> $stable(o_ratio));
 
   // No strobe is taken before the last update has written back
   a_take_quiet :
