@@ -709,6 +709,52 @@ module rbl_psm_estimator_tb
     if (outliers != 0) fail($sformatf("%0d outliers counted over the sleeps", outliers));
   endtask
 
+  // Short receiver-off intervals back to back, each ended by the first
+  // in-sync strobe after the wake, and every fifth one 1.4 to 2.4 ms long.
+  // Below 32 ticks a wake must leave the ratio bit for bit, and after every
+  // wake the ratio must keep a 200 ms sleep inside the phase target.
+  task automatic test_short_wakes();
+    real worst_phase = 0.0;
+    int  wakes = 40;
+    start_locked(rng.uniform(-150.0, 150.0), rng.range(0, 1) ? 1.0 : -1.0);
+    wait_strobes(1);
+    cycles(SERIAL_WINDOW);
+    for (int wake = 0; wake < wakes; wake++) begin
+      logic   [RATIO_FW-1:0] held_ratio;
+      longint                ticks_before;
+      longint                ticks;
+      bit                    short_wake;
+      real                   predicted;
+      real                   duration_ps;
+      short_wake   = wake % 5 != 4;
+      held_ratio   = ratio;
+      ticks_before = ticks_sent;
+      if (short_wake) duration_ps = real'(rng.range(100, 4000)) * MAIN_PERIOD_PS;
+      else duration_ps = rng.uniform(1.4e9, 2.4e9);
+      receiver_off(duration_ps, rng.uniform(-100.0, 100.0), CDR_LOCK_CYCLES);
+      wait_strobes(1);
+      ticks = ticks_sent - ticks_before;
+      cycles(SERIAL_WINDOW);
+      predicted = rbl_drift_sleep_error(last_tick_sent, TICKS_200MS, ratio_cycles()) + 11.0;
+      if (abs_real(predicted) > abs_real(worst_phase)) worst_phase = predicted;
+      $display("wake %0d: about %0d ticks, ratio error %.3f ppm, next 200 ms sleep %.1f cycles",
+               wake, ticks, ratio_ppm(), predicted);
+      if (short_wake && ticks > 24)
+        fail($sformatf("short interval of %0d ticks, too long for the check", ticks));
+      if (!short_wake && ticks < 40)
+        fail($sformatf("interval of %0d ticks, too short for a correction", ticks));
+      if (short_wake && ratio !== held_ratio)
+        fail($sformatf("ratio moved after %0d ticks, %.3f ppm off", ticks, ratio_ppm()));
+      if (abs_real(predicted) > PHASE_TARGET)
+        fail($sformatf("a 200 ms sleep after wake %0d would end %.1f cycles off", wake, predicted));
+      if (lock !== 1'b1) fail("lock lost at a short wake");
+    end
+    $display("METRIC %s wakes %0d", test_name, wakes);
+    $display("METRIC %s worst_phase_cycles %.1f", test_name, abs_real(worst_phase));
+    $display("METRIC %s final_ratio_ppm %.3f", test_name, ratio_ppm());
+    if (outliers != 0) fail($sformatf("%0d outliers counted around short wakes", outliers));
+  endtask
+
   // No outlier after a start, a reset or a wake, with the error of the first
   // two strobes checked against the expected one
   task automatic check_restart(input string when, input int checks);
@@ -805,6 +851,7 @@ module rbl_psm_estimator_tb
       "unit_estimator_wander_main_error": test_wander_sleeps(100.0);
       "unit_estimator_restart_pos": test_restart(150.0);
       "unit_estimator_restart_neg": test_restart(-150.0);
+      "unit_estimator_short_wakes": test_short_wakes();
       default: known = 1'b0;
     endcase
     $display("METRIC %s simulated_cycles %0d", test_name, vcycle);
