@@ -30,7 +30,9 @@ parameter ``LOCAL_TIME_START`` sets that first value instead. It is 0 in every
 shipped build, and only the test build ``wrap`` moves it, so that a simulation
 reaches the wrap. Grant start times are given in the local time. All
 comparisons of local times are modular: time ``a`` is before ``b`` when the
-32-bit difference ``b - a`` read as signed is positive.
+32-bit difference ``b - a`` read as signed is positive. The grant scheduler's
+stored record ends are the one exception, and their rule is given under Grant
+scheduler.
 
 The frame strobe is a one-cycle internal pulse at every frame start. While the
 framer is in sync it follows ``i_frame_sync`` by two cycles. There is exactly
@@ -626,7 +628,9 @@ Grant scheduler
 
 Grant records arrive in start order on a valid/ready port and queue
 ``GRANT_DEPTH`` deep. Ready is low only when the queue is full or in reset. A
-record's lead is its start minus the local time of the cycle it is accepted.
+record's lead is its start minus the local time of the cycle it is accepted,
+read as signed, so it lies between -2^31 and 2^31 - 1. A start 0x80000000
+cycles after the acceptance is therefore a lead of -2^31.
 
 The scheduler works on the head record. Its turn-on time is start minus
 ``GUARD`` minus ``WARMUP``. From the turn-on time until the burst ends (start
@@ -645,7 +649,7 @@ Reason      When
 ==========  ==============================================================
 order       its start is before the end of the record accepted before it,
             or before the end of the last record that entered the queue
-past        its start is not after its acceptance
+past        its lead is 0 or negative
 lead        its lead is below the warm-up and the transmitter is not
             acknowledged at acceptance
 state       transmission is not allowed at its start
@@ -685,8 +689,33 @@ The rules below fix the scheduler to the cycle.
 * The hold output to the engine also covers the cycle in which a record is
   accepted, so a record accepted as the engine decides to sleep still holds it
   awake.
-* Stored record ends more than 2^30 cycles old are forgotten, so the modular
-  comparisons stay valid after a long time without grants.
+
+The order rule compares the start with two stored ends, the end of the
+record accepted just before and the end of the last record that entered the
+queue. A stored end can lie up to 2^31 + 2^17 - 2 cycles ahead, which the
+32-bit difference cannot tell from a time in the past, so we count it from its
+own record's acceptance instead. The end lies lead plus size cycles after that
+acceptance. At the acceptance of a new record, the age of a stored end is the
+number of cycles since its record's acceptance, less that record's lead and
+size, as a plain signed number. The age then decides how the end takes part:
+
+=====================  ===================================================
+Age of the stored end  Order rule for the new record
+=====================  ===================================================
+more than 2^30         the end is forgotten and never gives an order miss
+-2^31 or less          the end lies 2^31 or more cycles ahead and counts as
+                       after every start, so the record is an order miss
+otherwise              the modular comparison of the start with the end
+=====================  ===================================================
+
+An end is reached when its age is 0, so it stays in force until 2^30 cycles
+after that. For example, a record B with a lead of 0x7FFFFFFF and a size of 10
+is queued and leaves an end 2^31 + 9 cycles after its acceptance. Every record
+that starts before that end is an order miss, including one accepted a cycle
+after B with a lead of 4, whose start the modular comparison alone would put
+after the end. With a lead of -2^31 instead, B is
+a past miss, and its end ages 2^31 - 10 in the cycle after its acceptance, so
+it is forgotten and a record accepted then is not compared with it.
 
 A few reports cannot be made by the start, because one report leaves per
 cycle and the outcome is decided at start minus 1: a record whose start is

@@ -119,6 +119,7 @@ module rbl_psm_grant_sched
   // value after reset and counts up by one, which the assertions check. The
   // limits take the local time plus 2 or 3 from time_after_next_r and
   // time_third_r, so their offsets carry no constant.
+  logic [TIME_W-1:0] time_last_r;
   logic [TIME_W-1:0] time_next_r;
   logic [TIME_W-1:0] time_after_next_r;
   logic [TIME_W-1:0] time_third_r;
@@ -134,6 +135,7 @@ module rbl_psm_grant_sched
   // gap window a single add.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      time_last_r <= LOCAL_TIME_START - TIME_ONE;
       time_next_r <= LOCAL_TIME_START + TIME_ONE;
       time_after_next_r <= LOCAL_TIME_START + TIME_TWO;
       time_third_r <= LOCAL_TIME_START + TIME_THREE;
@@ -144,6 +146,7 @@ module rbl_psm_grant_sched
       gap_window_limit_r <= LOCAL_TIME_START + TIME_W'(RST_GAP) + TIME_W'(RST_TURN_ON_OFFSET)
           + TIME_ONE;
     end else begin
+      time_last_r <= i_local_time;
       time_next_r <= i_local_time + TIME_TWO;
       time_after_next_r <= i_local_time + TIME_THREE;
       time_third_r <= i_local_time + TIME_FOUR;
@@ -207,23 +210,51 @@ module rbl_psm_grant_sched
   // when the record just before it was itself missed at acceptance.
   logic [TIME_W-1:0] previous_end_r;
   logic previous_live_r;
+  logic previous_fresh_r;
+  logic previous_future_r;
+  logic previous_far_r;
   logic [TIME_W-1:0] previous_age;
+  logic previous_band;
+  logic previous_far_kept;
+  logic previous_far;
   logic previous_stale;
   logic [TIME_W-1:0] queued_end_r;
   logic queued_live_r;
+  logic queued_fresh_r;
+  logic queued_far_r;
   logic [TIME_W-1:0] queued_age;
+  logic queued_band;
+  logic queued_far_kept;
+  logic queued_far;
   logic queued_stale;
 
-  // We forget an end once it lies 2^30 cycles back, so that the modular
-  // order check never sees a difference near 2^31.
-  assign previous_age = i_local_time - previous_end_r;
-  assign previous_stale = !previous_age[TIME_W-1] && previous_age[TIME_W-2];
-  assign queued_age = i_local_time - queued_end_r;
-  assign queued_stale = !queued_age[TIME_W-1] && queued_age[TIME_W-2];
+  // Stored end ages
+  // The age is taken at the acceptance of the record now checked, less one
+  // (time_last_r plus the complement of the end), and an end is forgotten once
+  // it is more than 2^30. The difference alone cannot tell an end lying over
+  // 2^31 cycles ahead from one long past, so each end keeps a far flag. In the
+  // cycle after an end is stored the flag comes from its own record: the end
+  // of a record whose start was after its acceptance can only be ahead. A far
+  // end lies 2^31 or more cycles ahead, and every start counts as before it.
+  assign previous_age = time_last_r + ~previous_end_r;
+  assign previous_band = !previous_age[TIME_W-1] && previous_age[TIME_W-2];
+  assign previous_far_kept = previous_fresh_r ? previous_future_r : previous_far_r;
+  assign previous_far = previous_far_kept && previous_band;
+  // A past record can leave an end aged up to 2^31 at once, just over the band
+  assign previous_stale = !previous_far_kept && (previous_band
+      || (previous_fresh_r && previous_age[TIME_W-1] && !previous_age[TIME_W-2]));
+
+  assign queued_age = time_last_r + ~queued_end_r;
+  assign queued_band = !queued_age[TIME_W-1] && queued_age[TIME_W-2];
+  assign queued_far_kept = queued_fresh_r || queued_far_r;
+  assign queued_far = queued_far_kept && queued_band;
+  assign queued_stale = !queued_far_kept && queued_band;
 
   // Checks, all against the local time of the acceptance cycle
   logic [TIME_W-1:0] check_end;
   logic [TIME_W-1:0] check_turn_on;
+  logic start_before_previous;
+  logic start_before_queued;
   logic check_before_previous;
   logic check_before_queued;
   logic check_order;
@@ -243,14 +274,17 @@ module rbl_psm_grant_sched
   assign check_end = check_start_r + TIME_W'(check_size_r);
   assign check_turn_on = check_start_r - TIME_W'(check_offset_r);
 
-  assign check_before_previous = previous_live_r && time_before(check_start_r, previous_end_r);
-  assign check_before_queued = queued_live_r && time_before(check_start_r, queued_end_r);
+  assign start_before_previous = time_before(check_start_r, previous_end_r);
+  assign start_before_queued = time_before(check_start_r, queued_end_r);
+  assign check_before_previous = previous_live_r && !previous_stale
+      && (previous_far || start_before_previous);
+  assign check_before_queued = queued_live_r && !queued_stale && (queued_far || start_before_queued);
   assign check_order = check_before_previous || check_before_queued;
   // The local time minus the start, taken from time_next_r rather than from the
   // local time port, which is far away and heavily loaded. time_next_r plus
   // the complement of the start is that difference without a carry in.
   assign start_age = time_next_r + ~check_start_r;
-  assign check_past = !start_age[TIME_W-1] && (start_age != '0);
+  assign check_past = !time_before(time_last_r, check_start_r);
   assign check_lead = time_before(check_start_r, lead_limit_r) && !check_tx_ready_r;
   assign check_miss = check_order || check_past || check_lead;
   assign check_live = check_valid_r && !check_miss;
@@ -283,10 +317,18 @@ module rbl_psm_grant_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       previous_live_r <= 1'b0;
-    end else if (check_valid_r) begin
-      previous_live_r <= 1'b1;
-    end else if (previous_stale) begin
-      previous_live_r <= 1'b0;
+      previous_fresh_r <= 1'b0;
+      previous_future_r <= 1'b0;
+      previous_far_r <= 1'b0;
+    end else begin
+      previous_fresh_r <= check_valid_r;
+      previous_far_r   <= previous_far;
+      if (check_valid_r) begin
+        previous_live_r   <= 1'b1;
+        previous_future_r <= !check_past;
+      end else if (previous_stale) begin
+        previous_live_r <= 1'b0;
+      end
     end
   end
 
@@ -298,11 +340,17 @@ module rbl_psm_grant_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queued_live_r <= 1'b0;
-    end else if (check_live) begin
-      queued_live_r <= 1'b1;
-    end else if (queued_stale) begin
-      queued_live_r <= 1'b0;
+      queued_live_r  <= 1'b0;
+      queued_fresh_r <= 1'b0;
+      queued_far_r   <= 1'b0;
+    end else begin
+      queued_fresh_r <= check_live;
+      queued_far_r   <= queued_far;
+      if (check_live) begin
+        queued_live_r <= 1'b1;
+      end else if (queued_stale) begin
+        queued_live_r <= 1'b0;
+      end
     end
   end
 
@@ -662,7 +710,8 @@ module rbl_psm_grant_sched
   ) + TIME_ONE);
   a_time_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      time_next_r == i_local_time + TIME_ONE && time_after_next_r == i_local_time + TIME_TWO
+      time_last_r == i_local_time - TIME_ONE && time_next_r == i_local_time + TIME_ONE
+      && time_after_next_r == i_local_time + TIME_TWO
       && time_third_r == i_local_time + TIME_THREE);
 
   // The gap limits take GAP as the register block held it a cycle before
@@ -716,6 +765,19 @@ module rbl_psm_grant_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_records_r == 32'(occupancy_r) + 32'(miss_count_r) + 32'(o_miss_valid)
       + 32'(o_ev_served));
+
+  // Only an end still in force can be far ahead, and a head record waiting
+  // for its start still has it ahead
+  logic head_ahead;
+
+  assign head_ahead = time_before(time_next_r, head_r.start);
+
+  a_far_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!previous_far_r || previous_live_r) && (!queued_far_r || queued_live_r));
+  a_head_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r && !head_due_r |-> head_ahead);
 
   // Served bursts never overlap
   a_no_overlap :

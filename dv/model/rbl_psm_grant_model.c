@@ -25,6 +25,7 @@
 #define GAP_WRITE_DELAY 3    /* the demand decision takes a GAP write from this cycle after its access cycle */
 #define GAP_HISTORY 32       /* GAP values kept with the cycle each applies from */
 #define FORGET (1LL << 30) /* record ends older than this are forgotten */
+#define FAR (1LL << 31)    /* record ends this far ahead are after every start */
 #define HIST 128
 #define PENDING_MAX 64
 
@@ -322,7 +323,8 @@ static int order_by_queue(const model_t *m, int index) {
     const record_t *q = &m->rec[j];
     int before;
     if (q->entered == NO) continue;
-    before = r->accept_step - q->end_step <= FORGET && (int32_t)(r->start - (q->start + q->size)) < 0;
+    before = r->accept_step - q->end_step <= FORGET &&
+             (q->end_step - r->accept_step >= FAR || (int32_t)(r->start - (q->start + q->size)) < 0);
     if (before)
       seen_yes = 1;
     else
@@ -635,7 +637,7 @@ static void on_accept(model_t *m, const int *in) {
   r->miss_reason = -1;
 
   r->order_prev = m->has_prev && m->now - m->prev_end_step <= FORGET &&
-                  (int32_t)(start - (m->prev_start + m->prev_size)) < 0;
+                  (m->prev_end_step - m->now >= FAR || (int32_t)(start - (m->prev_start + m->prev_size)) < 0);
   r->past = r->lead <= 0;
   r->lead_rule = !r->past && (uint32_t)r->lead < m->warmup;
   r->late_ok = r->lead <= 2 || (m->has_prev && m->prev_size == 0 && m->prev_start == start);
