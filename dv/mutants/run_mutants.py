@@ -118,11 +118,15 @@ def regression_pass(folder, key, since):
 
 
 def prove(work, config, jobs, timeout):
-    """Run the row's equivalence proof against the copy; returns (outcome, detail, seconds)."""
+    """Run the row's equivalence proof against the copy; returns (outcome, detail, seconds).
+
+    An eqy config compares the copy with gold/. An sby config proves a property of
+    the unchanged unit under gold/ that makes the row's change invisible."""
     os.symlink(os.path.relpath(os.path.join(ROOT, "rtl"), work), os.path.join(work, "gold"))
+    tool = "sby" if config.endswith(".sby") else "eqy"
     start = time.time()
-    with open(os.path.join(work, "eqy.log"), "w") as log:
-        process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", "eqy",
+    with open(os.path.join(work, f"{tool}.log"), "w") as log:
+        process = subprocess.Popen([tool, "-f", "-j", str(jobs), "-d", tool,
                                     os.path.join(ROOT, config)], cwd=work, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
@@ -132,11 +136,12 @@ def prove(work, config, jobs, timeout):
             process.wait()
             return "time-out", f"no proof in {timeout:.0f} s", time.time() - start
     elapsed = time.time() - start
-    text = open(os.path.join(work, "eqy.log"), errors="replace").read()
+    text = open(os.path.join(work, f"{tool}.log"), errors="replace").read()
     if code == 0 and re.search(r"DONE \(PASS", text):
         return "proved", f"equivalent by {config}", elapsed
     failed = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
-    detail = f"not proved: {', '.join(failed[:3])}" if failed else f"eqy exit {code}"
+    failed += re.findall(r"Assert failed in \S+: (\S+)", text)
+    detail = f"not proved: {', '.join(failed[:3])}" if failed else f"{tool} exit {code}"
     return "not proved", detail, elapsed
 
 
