@@ -714,7 +714,7 @@ is queued and leaves an end 2^31 + 9 cycles after its acceptance. Every record
 that starts before that end is an order miss, including one accepted a cycle
 after B with a lead of 4, whose start the modular comparison alone would put
 after the end. With a lead of -2^31 instead, B is
-a past miss, and its end ages 2^31 - 10 in the cycle after its acceptance, so
+a past miss, and its end ages 2^31 - 9 in the cycle after its acceptance, so
 it is forgotten and a record accepted then is not compared with it.
 
 A few reports cannot be made by the start, because one report leaves per
