@@ -5,18 +5,18 @@ module rbl_psm_estimator_outlier_run
 #(
     parameter int FRAC_WIDTH = 32
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic [    TIME_W-1:0] i_local_time,
-    input psm_cfg_t              i_cfg,
-    input logic                  i_tick_valid,
-    input logic [    TIME_W-1:0] i_tick_stamp,
-    input logic                  i_frame_sync,
-    input logic                  i_rx_sync,
-    input logic                  i_rx_off,
-    input logic                  i_freeze,
-    input logic                  i_ratio_load,
-    input logic [RATIO_SW_W-1:0] i_ratio_load_value
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic     [    TIME_W-1:0] i_local_time,
+    input psm_cfg_t                  i_cfg,
+    input logic                      i_tick_valid,
+    input logic     [    TIME_W-1:0] i_tick_stamp,
+    input logic                      i_frame_sync,
+    input logic                      i_rx_sync,
+    input logic                      i_rx_off,
+    input logic                      i_freeze,
+    input logic                      i_ratio_load,
+    input logic     [RATIO_SW_W-1:0] i_ratio_load_value
 );
 
   // The only initialized flop: it forces reset in the first cycle

@@ -3,17 +3,17 @@
 module rbl_psm_negotiation_fail_type
   import rbl_psm_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_frame_tick,
-    input psm_cfg_t             i_cfg,
-    input logic                 i_olt_valid,
-    input olt_event_e           i_olt_event,
-    input logic [NUM_MODES-1:0] i_olt_mask,
-    input req_type_e            i_olt_ack_type,
-    input logic                 i_req_ready,
-    input logic                 i_send_valid,
-    input req_type_e            i_send_type
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_frame_tick,
+    input psm_cfg_t                   i_cfg,
+    input logic                       i_olt_valid,
+    input olt_event_e                 i_olt_event,
+    input logic       [NUM_MODES-1:0] i_olt_mask,
+    input req_type_e                  i_olt_ack_type,
+    input logic                       i_req_ready,
+    input logic                       i_send_valid,
+    input req_type_e                  i_send_type
 );
 
   // The only initialized flop: it forces reset in the first cycle
