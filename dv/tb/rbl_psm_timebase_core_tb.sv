@@ -544,6 +544,75 @@ module rbl_psm_timebase_core_tb
     check_snapshots_stop();
   endtask
 
+  // Timed wake with the reference tick well behind the arm, so the early-wake
+  // point falls while steps are still owed. The expected tick is the first n
+  // with n times the ratio at or past the point, and never the landing tick.
+  task automatic test_catch_up();
+    longint one = longint'(1) << FRAC_WIDTH;
+    longint nominal = 18984 * one + 3 * (one >> 3);
+    int rounds = 0;
+    int owed_rounds = 0;
+    snap_ready_percent = 100;
+    for (int back = 0; back <= 8; back++) begin
+      for (int n = 0; n <= back + 6; n++) begin
+        for (int delta = -1; delta <= 1; delta++) begin
+          longint        ratio;
+          longint        point;
+          longint        first;
+          int            landing;
+          int            expected;
+          int            seen;
+          logic   [15:0] reference;
+          ratio = nominal + longint'(rng.range(-2850, 2850)) * (one / 1000) +
+              longint'(rng.range(0, 65535));
+          point = ((longint'(n) * ratio) >> FRAC_WIDTH) + delta;
+          if (back == 3 && n == 4 && delta == 0) point = ((9 * ratio) >> (FRAC_WIDTH + 1));
+          if (point < 0) point = 0;
+          first = ((point << FRAC_WIDTH) + ratio - 1) / ratio;
+          landing = back + 1;
+          expected = (first > landing) ? int'(first) : landing + 1;
+          if (expected < 2 * landing - 2) owed_rounds++;
+          // Arm at a falling edge, so it lands at the next rising edge
+          #1;
+          reference = count_now - 16'(back);
+          arm_valid = 1'b1;
+          arm_wake_en = 1'b1;
+          arm_wake = WAKE_W'(point);
+          arm_tick = reference;
+          arm_anchor_valid = 1'b1;
+          arm_sfc = '0;
+          arm_phase = '0;
+          arm_ratio = RATIO_FW'(ratio);
+          wake_seen = 1'b0;
+          @(negedge sleep_clk);
+          arm_valid = 1'b0;
+          arm_wake_en = 1'b0;
+          arm_anchor_valid = 1'b0;
+          while (!wake_seen && 16'(count_now - reference) < 16'(expected + 8)) wait_edges(1);
+          if (!wake_seen) begin
+            fail($sformatf("no timed wake, reference back %0d, point %0d", back, point));
+          end else begin
+            seen = int'(16'(wake_count - reference));
+            if (seen != expected)
+              fail($sformatf(
+                   "timed wake %0d ticks after the reference, expected %0d (back %0d, point %0d, ratio %h)",
+                   seen,
+                   expected,
+                   back,
+                   point,
+                   ratio
+                   ));
+          end
+          snapshots.delete();
+          rounds++;
+        end
+      end
+    end
+    if (owed_rounds == 0) fail("no expected wake fell inside the catch-up");
+    $display("METRIC %s arms %0d", test_name, rounds);
+    $display("METRIC %s arms_waking_in_catch_up %0d", test_name, owed_rounds);
+  endtask
+
   // Run
   initial begin
     bit known;
@@ -578,6 +647,7 @@ module rbl_psm_timebase_core_tb
       "unit_timebase_core_main_reset": test_main_reset();
       "unit_timebase_core_osc_stop": test_osc_stop();
       "unit_timebase_core_short_interval": test_short_interval();
+      "unit_timebase_core_catch_up": test_catch_up();
       default: known = 1'b0;
     endcase
     $display("METRIC %s snapshots_checked %0d", test_name, checked_snapshots);
