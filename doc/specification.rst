@@ -566,9 +566,16 @@ The rules below fix the timebase to the cycle.
   arm plus 3, minus the ratio's integer part plus 1, minus the receive-path lock
   times, minus the drift guard rounded down plus 1. A negative result fires at
   once.
-* Firing. The core fires at the first tick where the ticks since the reference
-  tick times the ratio reach the early-wake point, never on the tick the arm
-  lands. Ticks already past the reference are caught up at two per tick.
+* Firing. The core fires at the sleep edge of tick R + n, where R is the
+  reference tick and n is the smallest count of ticks whose product with the
+  ratio is at least the early-wake point. The ratio is taken with all its
+  ``FRAC_WIDTH`` fraction bits, from the arm when it carries an anchor and
+  otherwise the one the core already holds. An arm lands on the sleep edge of
+  tick R + 4 to R + 6, and the core never fires on that edge, so a point
+  already reached there fires on the next tick. For example, with the ratio at
+  18,984.375, an early-wake point of 85,429 cycles (about 4.5 ticks) and an arm
+  landing at tick R + 4, the core fires at tick R + 5. The prediction catches
+  up the ticks past R at two per tick, and the firing does not wait for it.
 * Arm timing. The armed flag rises 3 to 4 ticks after the request. A request
   while the sleep domain is down ends the transfer at once with the flag low. A
   new request supersedes one in progress.

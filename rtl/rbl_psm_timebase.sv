@@ -278,6 +278,25 @@ module rbl_psm_timebase
 
   // Assertions
 `ifndef SYNTHESIS
+  // An arm lands four to six sleep edges after its reference tick. The tick
+  // after the reference may already be counted when the main side starts the
+  // arm, and the request toggle takes three or four edges to cross. The core's
+  // comparator relies on this bound to cover every step it still owes.
+  logic [TICK_W-1:0] core_count;
+  logic [TICK_W-1:0] arm_lag;
+
+  always_comb begin
+    for (int i = 0; i < TICK_W; i++) begin
+      core_count[i] = ^(tick_gray >> i);
+    end
+  end
+
+  assign arm_lag = core_count + 1'b1 - core_arm_tick;
+
+  a_arm_lands_near :
+  assert property (@(posedge i_sleep_clk) disable iff (!i_sleep_rst_n)
+      arm_dst_valid |-> arm_lag inside {[4 : 6]});
+
   // The synchronized Gray count moves one bit at a time while both sides are
   // up. A step is checked once the link has stayed up for the cycle after it,
   // because a core flag that resolves a cycle late keeps the link up while the

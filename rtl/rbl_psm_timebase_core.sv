@@ -3,8 +3,9 @@
 // (SFC and 17.FRAC phase) on by the ratio, and count the armed early-wake
 // point down by the same amount. An arm refers to a tick the main side has
 // already stamped, so we owe a few steps on arrival and catch up at two steps a
-// tick. From each arm until the receiver regains sync we offer a snapshot of
-// the position about every four ticks.
+// tick. The comparator adds the steps still owed, so the wake is never late
+// for the catch-up. From each arm until the receiver regains sync we offer a
+// snapshot of the position about every four ticks.
 module rbl_psm_timebase_core
   import rbl_psm_pkg::*;
 #(
@@ -47,6 +48,9 @@ module rbl_psm_timebase_core
   localparam int REM_W = WAKE_W + FRAC_WIDTH + 1;
   localparam int SNAP_GAP = 4;
   localparam int SNAP_CNT_W = $clog2(SNAP_GAP);
+  localparam int OWED_W = 3;
+  localparam int OWED_CYC_W = RATIO_W + OWED_W;
+  localparam logic [TICK_W-1:0] OWED_REACH = TICK_W'((1 << OWED_W) - 1);
 
   localparam logic [PHASE_FW-1:0] FRAME_FX = PHASE_FW'(FRAME_CYCLES) << FRAC_WIDTH;
   localparam logic [RATIO_SW_W-1:0] RATIO_RESET_SW = RATIO_NOMINAL_SW >> (RATIO_SW_FRAC_W - FRAC_WIDTH);
@@ -113,6 +117,10 @@ module rbl_psm_timebase_core
   logic signed [REM_W-1:0] rem_nxt;
   logic [TICK_W-1:0] rem_owed;
   logic [1:0] rem_steps;
+  logic [TICK_W-1:0] rem_left;
+  logic [OWED_W-1:0] rem_left_near;
+  logic [OWED_CYC_W-1:0] ratio_wide;
+  logic [OWED_CYC_W-1:0] rem_left_cycles;
   logic fire;
   logic snap_take;
 
@@ -155,9 +163,20 @@ module rbl_psm_timebase_core
     endcase
   end
 
-  // One-shot comparator. It looks only from the edge after the arm lands, so
-  // the main side always sees the arm acknowledged before its wake.
-  assign fire = armed_r && (rem_nxt <= 0);
+  // Steps still owed after this edge, in cycles
+  assign rem_left = rem_owed - TICK_W'(rem_steps);
+  assign rem_left_near = (rem_left > OWED_REACH) ? OWED_REACH[OWED_W-1:0] : rem_left[OWED_W-1:0];
+  assign ratio_wide = OWED_CYC_W'(ratio_use);
+  assign rem_left_cycles = (rem_left_near[0] ? ratio_wide : '0)
+      + (rem_left_near[1] ? ratio_wide << 1 : '0) + (rem_left_near[2] ? ratio_wide << 2 : '0);
+
+  // One-shot comparator on the cycles left once every owed step is taken. It
+  // looks only from the edge after the arm lands, so the main side always sees
+  // the arm acknowledged before its wake. An arm lands at most six ticks after
+  // its reference, so at most three steps are owed when it first looks. Past
+  // seven owed steps the product is held at seven, which can make the wake
+  // late but never early.
+  assign fire = armed_r && (rem_nxt <= $signed(REM_W'(rem_left_cycles)));
 
   // Snapshot offer
   assign o_snap_valid = snap_active_r && main_seen_r && (pos_owe_r == '0) && (snap_wait_r == '0);
@@ -192,7 +211,7 @@ module rbl_psm_timebase_core
       pos_r <= pos_nxt;
       pos_owe_r <= pos_owed - TICK_W'(pos_steps);
       rem_r <= rem_nxt;
-      rem_owe_r <= rem_owed - TICK_W'(rem_steps);
+      rem_owe_r <= rem_left;
 
       // Comparator
       if (!i_main_up) begin
@@ -259,6 +278,10 @@ module rbl_psm_timebase_core
 
   a_phase_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pos_r.phase < FRAME_FX);
+
+  a_owed_in_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      armed_r && !i_arm_valid |-> rem_left <= OWED_REACH);
 
   a_snap_caught_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap_valid |-> pos_owe_r == '0);
