@@ -39,9 +39,13 @@ within half a frame after a flywheel strobe belongs to the frame of that
 strobe and gives no second strobe, and a flywheel strobe due within half a
 frame after a frame sync is dropped. Otherwise the frame
 timer flywheels on 77,760 cycles from the last frame start or from the last
-timebase snapshot. Every timer of the engine and of negotiation counts frame
-strobes. A timer started with the value N expires at the N-th frame strobe after
-it is started. N = 0 expires in the cycle after it is started.
+timebase snapshot. The main reset gives no strobe. The frame timer counts from
+the first cycle after the reset, and its first flywheel strobe comes 77,760
+cycles later. A frame sync that comes before that strobe always gives a strobe
+of its own, however soon after the reset it comes. Every timer of the engine
+and of negotiation counts frame strobes. A timer started with the value N
+expires at the N-th frame strobe after it is started. N = 0 expires in the
+cycle after it is started.
 
 Parameters
 ----------
@@ -193,7 +197,12 @@ A few rules fix the engine's behaviour cycle by cycle.
   started in. A strobe in the starting cycle does not count.
 * After reset the hold timer is started with ``T_HOLD`` in the first cycle. No
   frame strobe can fall in that cycle, because the frame timer leaves reset
-  with the engine, so the first strobe after reset counts.
+  with the engine, so the first strobe after reset counts. With the framer in
+  sync before the first flywheel strobe, the hold timer expires at the strobe
+  of the ``T_HOLD``-th frame sync after the reset, and the engine is in
+  active-free one cycle later. For example, with ``T_HOLD`` at 8 and frame
+  syncs at local times 20,000 + k x 77,760, the eighth sync comes at 564,320,
+  its strobe at 564,322, and active-free at 564,323.
 * The request to negotiation is a one-cycle pulse in the first cycle of the new
   aware or active-held state. No request is sent on the moves from doze to
   doze-aware, listen to sleep-aware, or watch-on to watch-aware.

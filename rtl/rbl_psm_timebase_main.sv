@@ -655,8 +655,10 @@ module rbl_psm_timebase_main
 
   // Frame timer. A load that moves the count across a frame start either
   // strobes at once or skips the next natural strobe, so every frame gets
-  // exactly one strobe.
+  // exactly one strobe. The count leaves reset at 0 with no strobe given, so
+  // until the first strobe a frame sync always gives one.
   logic ft_last_r;
+  logic ft_fresh_r;
   logic ft_low_full_r;
   logic skip_r;
   logic track_r;
@@ -677,6 +679,7 @@ module rbl_psm_timebase_main
   logic ft_fwd;
   logic ft_bwd;
   logic ft_nat;
+  logic ft_first;
   logic strobe;
   logic record;
 
@@ -707,7 +710,8 @@ module rbl_psm_timebase_main
   assign ft_fwd = ft_raw < -FRAME_HALF;
   assign ft_bwd = ft_raw > FRAME_HALF;
   assign ft_nat = ft_last_r;
-  assign strobe = !skip_r && (ft_nat || (ft_load && ft_fwd));
+  assign ft_first = sync_load && ft_fresh_r;
+  assign strobe = !skip_r && (ft_nat || (ft_load && ft_fwd) || ft_first);
   assign record = sync_load && rx_off_seen_r && !i_rx_off;
 
   // Actual minus nearest predicted frame start, one cycle after the frame sync
@@ -726,6 +730,7 @@ module rbl_psm_timebase_main
       ft_sfc_r <= '0;
       ft_low_full_r <= 1'b0;
       ft_last_r <= 1'b0;
+      ft_fresh_r <= 1'b1;
       ft_locked_r <= 1'b0;
       skip_r <= 1'b0;
       track_r <= 1'b0;
@@ -745,6 +750,9 @@ module rbl_psm_timebase_main
       end
       ft_last_r <= (ft_load ? load_count : ft_next) == FRAME_LAST;
       skip_r <= (skip_r && !ft_nat && !(ft_load && ft_fwd)) || (ft_load && ft_bwd);
+      if (strobe) begin
+        ft_fresh_r <= 1'b0;
+      end
       frame_tick_r <= strobe;
       pred_start_r <= strobe && track_r && !fault && !i_rx_sync;
 
@@ -826,6 +834,14 @@ module rbl_psm_timebase_main
   ) |-> $past(
       !i_core_main_seen
   ));
+
+  // Only a frame sync can load the timer before its first strobe, and a sync
+  // load never skips
+  a_fresh_sync_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_fresh_r |-> !snap_load && !skip_r);
+
+  a_first_sync_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_first |-> strobe);
 
   a_frame_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_count_r < FRAME_LEN);
