@@ -41,9 +41,13 @@ within half a frame after a flywheel strobe belongs to the frame of that
 strobe and gives no second strobe, and a flywheel strobe due within half a
 frame after a frame sync is dropped. Otherwise the frame
 timer flywheels on 77,760 cycles from the last frame start or from the last
-timebase snapshot. Every timer of the engine and of negotiation counts frame
-strobes. A timer started with the value N expires at the N-th frame strobe after
-it is started. N = 0 expires in the cycle after it is started.
+timebase snapshot. The main reset gives no strobe. The frame timer counts from
+the first cycle after the reset, and its first flywheel strobe comes 77,760
+cycles later. A frame sync that comes before that strobe always gives a strobe
+of its own, however soon after the reset it comes. Every timer of the engine
+and of negotiation counts frame strobes. A timer started with the value N
+expires at the N-th frame strobe after it is started. N = 0 expires in the
+cycle after it is started.
 
 Parameters
 ----------
@@ -198,7 +202,12 @@ A few rules fix the engine's behaviour cycle by cycle.
   value of that cycle.
 * After reset the hold timer is started with ``T_HOLD`` in the first cycle. No
   frame strobe can fall in that cycle, because the frame timer leaves reset
-  with the engine, so the first strobe after reset counts.
+  with the engine, so the first strobe after reset counts. With the framer in
+  sync before the first flywheel strobe, the hold timer expires at the strobe
+  of the ``T_HOLD``-th frame sync after the reset, and the engine is in
+  active-free one cycle later. For example, with ``T_HOLD`` at 8 and frame
+  syncs at local times 20,000 + k x 77,760, the eighth sync comes at 564,320,
+  its strobe at 564,322, and active-free at 564,323.
 * The request to negotiation is a one-cycle pulse in the first cycle of the new
   aware or active-held state. No request is sent on the moves from doze to
   doze-aware, listen to sleep-aware, or watch-on to watch-aware.
@@ -592,15 +601,22 @@ The rules below fix the timebase to the cycle.
   arm plus 3, minus the ratio's integer part plus 1, minus the receive-path lock
   times, minus the drift guard rounded down plus 1. A negative result fires at
   once.
-* Firing. The core fires at the first tick where the ticks since the reference
-  tick times the ratio reach the early-wake point, never on the tick the arm
-  lands. Ticks already past the reference are caught up at two per tick.
+* Firing. The core fires at the sleep edge of tick R + n, where R is the
+  reference tick and n is the smallest count of ticks whose product with the
+  ratio is at least the early-wake point. The ratio is taken with all its
+  ``FRAC_WIDTH`` fraction bits, from the arm when it carries an anchor and
+  otherwise the one the core already holds. An arm lands on the sleep edge of
+  tick R + 4 to R + 6, and the core never fires on that edge, so a point
+  already reached there fires on the next tick. For example, with the ratio at
+  18,984.375, an early-wake point of 85,429 cycles (about 4.5 ticks) and an arm
+  landing at tick R + 4, the core fires at tick R + 5. The prediction catches
+  up the ticks past R at two per tick, and the firing does not wait for it.
 * Arm timing. The arm lands on the fourth sleep edge after the request, or on
   the fifth when the request comes less than 22 cycles before a sleep edge.
   The armed flag rises 3 to 4 cycles after that edge, which is 3 ticks and 25
-  cycles to 4 ticks and 26 cycles after the request. A request
-  while the sleep domain is down ends the transfer at once with the flag low. A
-  new request supersedes one in progress.
+  cycles to 4 ticks and 26 cycles after the request. A request while the sleep
+  domain is down ends the transfer at once with the flag low. A new request
+  supersedes one in progress.
 * Snapshots. The first snapshot follows the catch-up, then one every 4 ticks.
   Snapshots stop at the first tick on which sync is seen again after the arm. A
   snapshot loads the frame timer with its phase plus the cycles since the
