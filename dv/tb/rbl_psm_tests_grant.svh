@@ -1975,6 +1975,105 @@ task automatic test_grant_forced_asleep();
 endtask
 
 // ---------------------------------------------------------------------------
+// Far starts. A start 2^31 cycles or more after the acceptance reads as
+// before it in modular time, so the record is past. A start 2^31 - 1 cycles
+// away is a future record, and its end lies 2^31 + 9 cycles after its
+// acceptance, so every record that follows starts before that end.
+
+// Acceptance misses leave 2 cycles after the acceptance, later only behind
+// other reports
+task automatic grant_far_report(input logic [TAG_W-1:0] tag, input int reason, input int latest, input string what);
+  longint delay;
+  grant_expect_outcome(tag, reason, what);
+  check(grant_miss_time.exists(int'(tag)), $sformatf("%s: no miss report for record 0x%04h", what, tag));
+  delay = longint'(TIME_W'(TIME_W'(grant_miss_time[int'(tag)]) - grant_accepted_time[int'(tag)]));
+  check(delay >= 2 && delay <= latest,
+        $sformatf("%s: record 0x%04h reported %0d cycles after its acceptance, the specification gives 2 to %0d", what,
+                  tag, delay, latest));
+endtask
+
+task automatic grant_far_round(input logic [TIME_W-1:0] distance, input string what);
+  logic [TAG_W-1:0] first;
+  logic [TAG_W-1:0] far;
+  logic [TAG_W-1:0] behind;
+  logic [TAG_W-1:0] later[$];
+  bit future;
+  int follow;
+  future = signed'(distance) > 0;
+  follow = future ? MISS_ORDER : GM_SERVED;
+  grant_wait_tx(1'b1, 100_000, what);
+
+  // A, B and C one a cycle
+  first = grant_new_tag();
+  far = grant_new_tag();
+  behind = grant_new_tag();
+  @(negedge clk);
+  grant_send(local_time + 32'd4001, 17'd100, 1'b0, first);
+  grant_send(local_time + 32'd2 + distance, 17'd10, 1'b0, far);
+  grant_send(local_time + 32'd6003, 17'd10, 1'b0, behind);
+  grant_wait_accept(behind);
+  check(TIME_W'(grant_accepted_start[int'(far)] - grant_accepted_time[int'(far)]) == distance,
+        $sformatf("%s: stimulus: record B accepted %0d cycles before its start", what,
+                  grant_accepted_start[int'(far)] - grant_accepted_time[int'(far)]));
+  if (future) begin
+    grant_far_report(behind, MISS_ORDER, GRANT_DEPTH + 1, {what, ": record C behind the far one"});
+  end else begin
+    grant_far_report(far, MISS_PAST, 2, {what, ": record B"});
+    grant_expect_outcome(behind, GM_SERVED, {what, ": record C"});
+  end
+  grant_expect_outcome(first, GM_SERVED, {what, ": record A"});
+
+  // E and F well after, then more than a queue's worth
+  grant_pause(10_000);
+  @(negedge clk);
+  later.push_back(grant_new_tag());
+  later.push_back(grant_new_tag());
+  grant_send(local_time + 32'd4001, 17'd100, 1'b0, later[0]);
+  grant_send(local_time + 32'd8002, 17'd100, 1'b0, later[1]);
+  grant_pause(100);
+  @(negedge clk);
+  for (int i = 0; i < 14; i++) begin
+    later.push_back(grant_new_tag());
+    grant_send(local_time + 32'(9000 + 300 * i), 17'd100, 1'b0, later[later.size()-1]);
+  end
+  foreach (later[i]) begin
+    string which;
+    which = $sformatf("%s: record %0d after C", what, i);
+    if (follow == MISS_ORDER) grant_far_report(later[i], MISS_ORDER, GRANT_DEPTH + 1, which);
+    else grant_expect_outcome(later[i], GM_SERVED, which);
+  end
+
+  if (future) begin
+    check(rbl_psm_grant_model_outcome(gm, int'(far)) == GM_PENDING && !grant_miss_time.exists(int'(far)),
+          {what, ": record B has an outcome 2^31 cycles before its start"});
+  end else begin
+    grant_drain();
+  end
+endtask
+
+// The far future record can only leave by a main reset, so that round comes last
+task automatic test_grant_far_start();
+  grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(40));
+  reg_write(ADDR_GUARD, 32'd20);
+  reg_write(ADDR_WARMUP, 32'd200);
+  reg_write(ADDR_GAP, 32'd100);
+  wait_cycles(4);
+  grant_full_power();
+  grant_far_round(32'h8000_0000, "start 2^31 after acceptance");
+  grant_far_round(32'h8000_0001, "start 2^31 + 1 after acceptance");
+  grant_far_round(32'h7FFF_FFFF, "start 2^31 - 1 after acceptance");
+
+  main_reset(8);
+  configure(.t_hold(0), .t_aware(1), .t_lowpower(40));
+  olt_allow(3'b111);
+  grant_full_power();
+  check(rbl_psm_grant_model_stat(gm, GM_ST_DROPPED) == 1,
+        $sformatf("%0d records dropped by the main reset, expected the far one alone",
+                  rbl_psm_grant_model_stat(gm, GM_ST_DROPPED)));
+  grant_finish();
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_grant_test(input string name, output bit known);
@@ -2004,6 +2103,7 @@ task automatic run_grant_test(input string name, output bit known);
     "grant_reset_queued": test_grant_reset_queued();
     "grant_arm_accept": test_grant_arm_accept();
     "grant_forced_asleep": test_grant_forced_asleep();
+    "grant_far_start": test_grant_far_start();
     default: known = 1'b0;
   endcase
 endtask
