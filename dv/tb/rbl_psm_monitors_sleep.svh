@@ -141,6 +141,33 @@ always @(posedge sleep_clk) if (recovery_collect) recovery_edges.push_back(cyc);
 always @(posedge clk) if (psel === 1'b1 && penable === 1'b0) recovery_setup_cycle = cyc;
 
 // ---------------------------------------------------------------------------
+// Early-wake point: sleep-clock edges, the last in-sync frame sync before each
+// watch-off entry, and the entry and the timed wake, in the cycle numbers of
+// the control monitors
+
+longint early_edges[$];
+longint early_frame_cycle = -1;
+longint early_arm_frame = -1;
+longint early_entry_cycle = -1;
+longint early_wake_cycle = -1;
+bit     early_collect = 1'b0;
+psm_state_e early_state_prev = ST_ACTIVE_HELD;
+
+always @(posedge sleep_clk) if (early_collect) early_edges.push_back(cyc);
+
+always @(posedge clk) begin
+  if (early_collect) begin
+    if (frame_sync === 1'b1 && rx_sync === 1'b1) early_frame_cycle = cyc - 1;
+    if (state !== early_state_prev && state == ST_WATCH_OFF) begin
+      early_entry_cycle = cyc - 1;
+      early_arm_frame = early_frame_cycle;
+    end
+    if (state !== early_state_prev && early_state_prev == ST_WATCH_OFF) early_wake_cycle = cyc - 1;
+  end
+  early_state_prev = state;
+end
+
+// ---------------------------------------------------------------------------
 // Late acknowledgment of the sleep request
 
 // Sleep acknowledgments taken at the OLT port

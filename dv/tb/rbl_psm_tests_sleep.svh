@@ -1329,6 +1329,132 @@ endtask
 
 `endif  // RBL_PSM_NETLIST
 
+// ---------------------------------------------------------------------------
+// Early-wake point inside the catch-up. Watchful sleep with T_SLEEP 2, and
+// receive-path lock times chosen so that the point lies 1 to 8 ticks after
+// the arm's reference tick. The arm goes out at the frame strobe that ends the
+// listen window, two cycles after the frame sync, and lands on the last
+// sleep-clock edge before the watch-off entry. The core must fire at the
+// first tick after R whose count since R times the ratio reaches the point,
+// and never on or before the landing tick.
+
+// Load the true ratio now, so the wake follows the point alone
+task automatic early_load_true_ratio();
+  real ratio;
+  longint fixed;
+  ratio = rbl_drift_true_ratio($realtime);
+  fixed = longint'(ratio * 4294967296.0);
+  reg_write(ADDR_RATIO_INT, 32'(fixed >> 32));
+  reg_write(ADDR_RATIO_FRAC, fixed[31:0]);
+  reg_write(ADDR_RATIO_LOAD, 32'h1);
+endtask
+
+// Receive-path lock times summing to about the given cycles; returns the sum
+task automatic early_set_lock(input int total, output int programmed);
+  int rx_domains;
+  int each;
+  rx_domains = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) if (DOMAIN_KIND[d] != DK_TX) rx_domains++;
+  each = total / rx_domains;
+  programmed = 0;
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (DOMAIN_KIND[d] != DK_TX) begin
+      reg_write(ADDR_LOCK_TIME_BASE + 12'(4 * d), 32'(each));
+      programmed += each;
+    end
+  end
+endtask
+
+// Index of the last sleep-clock edge in a cycle before the given one
+function automatic int early_edge_before(input longint cycle);
+  for (int i = early_edges.size() - 1; i >= 0; i--) if (early_edges[i] < cycle) return i;
+  return -1;
+endfunction
+
+task automatic early_check_round(input int frames, input int lock_sum, input real ratio, input string what,
+                                 inout int offset_seen, inout int checked);
+  longint arm;
+  longint point;
+  int reference;
+  int landing;
+  int fired;
+  int ticks;
+  int expected;
+  int offset;
+  real reach;
+
+  // point in cycles after the reference stamp, from the specification's terms
+  arm = early_arm_frame + 2;
+  reference = early_edge_before(arm - 2);
+  landing = early_edge_before(early_entry_cycle);
+  fired = early_edge_before(early_wake_cycle);
+  if (reference < 0 || landing < reference || fired < 0)
+    tb_fail($sformatf("%s: sleep-clock edges not recorded around the arm and the wake", what));
+  point = longint'(frames) * FRAME_CYCLES + (arm - (early_edges[reference] + 3)) + 3 - longint'($floor(ratio)) - 1 -
+          longint'(lock_sum) - longint'(frames * int'(RST_DRIFT_GUARD) / 256) - 1;
+  ticks = 1;
+  while (real'(ticks) * ratio < real'(point)) ticks++;
+  expected = reference + ticks > landing ? reference + ticks : landing + 1;
+  offset = int'(early_wake_cycle - early_edges[fired]);
+  reach = real'(point) / ratio;
+  $display("%s: arm at %0d, reference edge at %0d, landing on R + %0d, point %0d cycles (%.3f ticks) after R", what,
+           arm, early_edges[reference], landing - reference, point, reach);
+  $display("%s: fire expected on R + %0d, watch-on at %0d, %0d cycles after the edge of R + %0d", what,
+           expected - reference, early_wake_cycle, offset, fired - reference);
+
+  // a point within a few cycles of a tick boundary could go either way
+  if (abs_real(reach - $floor(reach + 0.5)) * ratio < 8.0) begin
+    $display("%s: point too close to a tick to judge, round not counted", what);
+    return;
+  end
+  checked++;
+  metric($sformatf("%s_point_ticks", what), $sformatf("%.3f", reach));
+  metric($sformatf("%s_fired_tick", what), $sformatf("%0d", fired - reference));
+  check(fired == expected, $sformatf("%s: timed wake on tick R + %0d, the point %.3f ticks after R gives R + %0d", what,
+                                     fired - reference, reach, expected - reference));
+  check(offset >= 1 && offset <= 8, $sformatf("%s: watch-on %0d cycles after the sleep-clock edge", what, offset));
+  if (offset_seen < 0) offset_seen = offset;
+  check(offset == offset_seen, $sformatf("%s: watch-on %0d cycles after the sleep-clock edge, %0d in the first round",
+                                         what, offset, offset_seen));
+endtask
+
+task automatic test_sleep_early_point();
+  int frames = 2;
+  int offset_seen = -1;
+  int checked = 0;
+  int lock_sum;
+  real ratio;
+  real osc_ppm;
+  osc_ppm = real'($urandom_range(0, 280)) - 140.0;
+  sleep_set_osc(osc_ppm, 0.0);
+  sleep_start(.t_lowpower(1000), .t_listen(4), .t_sleep(frames));
+  reg_write(ADDR_EST_LOCK, (32'd2 << 16) | 32'd30);
+  early_load_true_ratio();
+  port_wait_lock(4_000_000, "estimator lock");
+  early_collect = 1'b1;
+  sleep_enter(MODE_WATCH, 8 * FRAME_CYCLES, "watchful entry");
+  sleep_wait_wake(longint'(frames + 4) * FRAME_CYCLES, "first timed wake");
+
+  // lock times for points about 0.5 to 7.5 ticks after R, as the arm's cycle
+  // within its tick moves the point by up to one tick
+  for (int round = 1; round <= 8; round++) begin
+    string what;
+    what = $sformatf("point_%0d", round);
+    early_set_lock(136_514 + 9_492 - int'((real'(round) - 0.5) * SLEEP_TICK_CYCLES), lock_sum);
+    sleep_wait_relock(8 * FRAME_CYCLES, {what, ": relock"});
+    wait_cycles(2_000);
+    sleep_read_ratio(ratio);
+    wait_state(ST_WATCH_OFF, 12 * FRAME_CYCLES, {what, ": watch-off"});
+    sleep_wait_wake(longint'(frames + 4) * FRAME_CYCLES, {what, ": timed wake"});
+    @(negedge clk);
+    check(state == ST_WATCH_ON, $sformatf("%s: timed wake went to %s", what, state.name()));
+    early_check_round(frames, lock_sum, ratio, what, offset_seen, checked);
+  end
+  metric("rounds_checked", $sformatf("%0d", checked));
+  metric("watch_on_cycles_after_edge", $sformatf("%0d", offset_seen));
+  check(checked >= 6, $sformatf("%0d of 8 rounds could be judged", checked));
+endtask
+
 task automatic run_sleep_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -1359,6 +1485,7 @@ task automatic run_sleep_test(input string name, output bit known);
     "sleep_after_reset_pos20": test_sleep_after_reset(20.0);
     "sleep_after_reset_neg20": test_sleep_after_reset(-20.0);
     "sleep_after_reset_pos3": test_sleep_after_reset(3.0);
+    "sleep_early_point": test_sleep_early_point();
     default: known = 1'b0;
   endcase
 endtask
