@@ -170,6 +170,63 @@ task automatic test_wander_est_start(input real offset, input real main_ppm);
 endtask
 
 // ---------------------------------------------------------------------------
+// Short traffic wakes. The engine sleeps with the true ratio loaded, and a
+// class occupancy wakes it 100 to 4,000 cycles into each receiver-off
+// interval. The occupancy holds until the estimator has taken the first
+// in-sync strobe after the wake, whose reload applies the wake correction
+// over the few ticks since the strobe before the sleep, and then clears, so
+// the engine sleeps again on the corrected ratio. The phase budget leaves
+// about 4.8 ppm for the ratio, so the ratio must stay that close to the true
+// one after every wake, or the next 200 ms sleep ends more than 1 us off.
+
+localparam real WANDER_RATIO_SHARE_PPM = 4.8;
+
+task automatic test_wander_short_wakes(input int wakes);
+  real osc_ppm;
+  real ratio_ppm;
+  real worst;
+  logic [31:0] status;
+  osc_ppm = real'($urandom_range(0, 300)) - 150.0;
+  sleep_set_osc(osc_ppm, 0.0);
+  sleep_start(.t_lowpower(16));
+  reg_write(ADDR_T_AWARE, 32'd0);
+  reg_write(ADDR_EST_LOCK, (32'd2 << 16) | 32'd30);
+  reg_write(ADDR_THRESH_BASE, 32'd100);
+  early_load_true_ratio();
+  port_wait_lock(4_000_000, "estimator lock");
+  sleep_ratio_ppm(ratio_ppm);
+  $display("oscillator %.3f ppm, ratio %.3f ppm off before the first sleep", osc_ppm, ratio_ppm);
+  check(abs_real(ratio_ppm) <= WANDER_RATIO_SHARE_PPM, $sformatf("loaded ratio %.3f ppm off", ratio_ppm));
+  reg_write(ADDR_CTRL, sleep_ctrl(1'b1, MODE_CYCLIC));
+
+  worst = 0.0;
+  for (int wake = 0; wake < wakes; wake++) begin
+    string what;
+    int delay;
+    what = $sformatf("wake %0d", wake);
+    wait_state(ST_ASLEEP, 16 * FRAME_CYCLES, {what, ": asleep"});
+    delay = $urandom_range(100, 4000);
+    wait_cycles(delay);
+    set_occ(0, 16'd200);
+    sleep_wait_relock(8 * FRAME_CYCLES, {what, ": first in-sync frame after the traffic wake"});
+
+    // the wake correction lands about 106 cycles after the strobe
+    wait_cycles(400);
+    sleep_ratio_ppm(ratio_ppm);
+    sleep_read_status(status);
+    clear_occ();
+    $display("%s: traffic %0d cycles into the interval, ratio %.3f ppm off, lock %0b", what, delay, ratio_ppm,
+             status[9]);
+    metric($sformatf("ratio_ppm_after_wake_%0d", wake), $sformatf("%.3f", ratio_ppm));
+    if (abs_real(ratio_ppm) > worst) worst = abs_real(ratio_ppm);
+    check(abs_real(ratio_ppm) <= WANDER_RATIO_SHARE_PPM,
+          $sformatf("%s: ratio %.3f ppm off the true one after the wake correction, the budget leaves %.1f", what,
+                    ratio_ppm, WANDER_RATIO_SHARE_PPM));
+  end
+  metric("worst_ratio_ppm", $sformatf("%.3f", worst));
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_wander_test(input string name, output bit known);
@@ -180,6 +237,7 @@ task automatic run_wander_test(input string name, output bit known);
     "sleep_watchful_wander": test_wander_watchful();
     "sleep_est_start_pos150": test_wander_est_start(150.0, -100.0);
     "sleep_est_start_neg150": test_wander_est_start(-150.0, 100.0);
+    "sleep_short_wakes": test_wander_short_wakes(8);
     default: known = 1'b0;
   endcase
 endtask
