@@ -202,6 +202,40 @@ Test                          What it checks
                               from watch-aware, and in the cycle before
 ============================  ===================================================
 
+Three directed tests hold single rules of the estimator, the timebase and the
+scheduler at the top level, in all three builds. Their expected values come
+from the specification's formulas, the drift model and the grant model.
+
+============================  ===================================================
+Test                          What it checks
+============================  ===================================================
+``sleep_short_wakes``         eight cyclic sleeps, each ended by traffic 100 to
+                              4,000 cycles after the entry and held until the
+                              estimator has taken the first in-sync strobe, with
+                              the true ratio loaded at a random offset within
+                              ±150 ppm. After every wake correction the ratio
+                              must lie within 4.8 ppm (the ratio's share of the
+                              phase budget) of the drift model's true ratio
+``sleep_early_point``         eight watchful intervals of 2 frames whose
+                              receive-path lock times put the early-wake point
+                              about 0.5 to 7.5 ticks after the arm's reference
+                              tick. The timed wake must come on the first tick
+                              whose count since the reference times the ratio
+                              read back reaches the point, and never on or
+                              before the tick the arm lands on. Watch-on must
+                              follow that tick's sleep-clock edge by the same
+                              count of cycles in every round
+``grant_far_start``           records whose start lies 2^31, 2^31 + 1 and
+                              2^31 − 1 cycles after their acceptance, each
+                              between two near records and followed by 16 more.
+                              The first two are past misses reported 2 cycles
+                              after their acceptance, and every record after
+                              them is served. The third stays queued, and every
+                              record after it is an order miss reported within
+                              ``GRANT_DEPTH`` + 1 cycles of its acceptance. The
+                              grant model checks every outcome and its cycle
+============================  ===================================================
+
 The list of runs, with builds and seeds, is ``dv/tests/cases/regress.list``.
 Runs that fail and stand in the known-issues list of the README are listed in
 ``dv/tests/cases/known_issues.list`` and do not fail the suite.
