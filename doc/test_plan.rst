@@ -209,11 +209,12 @@ from the specification's formulas, the drift model and the grant model.
 ============================  ===================================================
 Test                          What it checks
 ============================  ===================================================
-``sleep_short_wakes``         eight cyclic sleeps, each ended by traffic 100 to
-                              4,000 cycles after the entry and held until the
-                              estimator has taken the first in-sync strobe, with
-                              the true ratio loaded at a random offset within
-                              ±150 ppm. After every wake correction the ratio
+``sleep_short_wakes``         twelve cyclic sleeps, each ended by traffic 100 to
+                              4,000 cycles after the entry (every sixth after
+                              40 ticks) and held until the estimator has taken
+                              the first in-sync strobe, with the true ratio
+                              loaded at a random offset within ±150 ppm.
+                              After every wake correction the ratio
                               must lie within 4.8 ppm (the ratio's share of the
                               phase budget) of the drift model's true ratio
 ``sleep_early_point``         eight watchful intervals of 2 frames whose

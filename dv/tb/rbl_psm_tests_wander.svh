@@ -172,7 +172,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Short traffic wakes. The engine sleeps with the true ratio loaded, and a
 // class occupancy wakes it 100 to 4,000 cycles into each receiver-off
-// interval. The occupancy holds until the estimator has taken the first
+// interval, and every sixth interval runs 40 ticks so that its correction
+// is made. The occupancy holds until the estimator has taken the first
 // in-sync strobe after the wake, whose reload applies the wake correction
 // over the few ticks since the strobe before the sleep, and then clears, so
 // the engine sleeps again on the corrected ratio. The phase budget leaves
@@ -206,6 +207,7 @@ task automatic test_wander_short_wakes(input int wakes);
     what = $sformatf("wake %0d", wake);
     wait_state(ST_ASLEEP, 16 * FRAME_CYCLES, {what, ": asleep"});
     delay = $urandom_range(100, 4000);
+    if (wake % 6 == 5) delay = 40 * int'(SLEEP_TICK_CYCLES);
     wait_cycles(delay);
     set_occ(0, 16'd200);
     sleep_wait_relock(8 * FRAME_CYCLES, {what, ": first in-sync frame after the traffic wake"});
@@ -237,7 +239,7 @@ task automatic run_wander_test(input string name, output bit known);
     "sleep_watchful_wander": test_wander_watchful();
     "sleep_est_start_pos150": test_wander_est_start(150.0, -100.0);
     "sleep_est_start_neg150": test_wander_est_start(-150.0, 100.0);
-    "sleep_short_wakes": test_wander_short_wakes(8);
+    "sleep_short_wakes": test_wander_short_wakes(12);
     default: known = 1'b0;
   endcase
 endtask
