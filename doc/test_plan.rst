@@ -233,8 +233,11 @@ Test                          What it checks
                               after their acceptance, and every record after
                               them is served. The third stays queued, and every
                               record after it is an order miss reported within
-                              ``GRANT_DEPTH`` + 1 cycles of its acceptance. The
-                              grant model checks every outcome and its cycle
+                              ``GRANT_DEPTH`` + 1 cycles of its acceptance. A
+                              second far record is queued behind it, and a
+                              record with a lead of 4 a cycle later is an order
+                              miss. The grant model checks every outcome and its
+                              cycle
 ============================  ===================================================
 
 The list of runs, with builds and seeds, is ``dv/tests/cases/regress.list``.

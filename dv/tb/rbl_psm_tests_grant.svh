@@ -2044,14 +2044,29 @@ task automatic grant_far_round(input logic [TIME_W-1:0] distance, input string w
   end
 
   if (future) begin
+    logic [TAG_W-1:0] second;
+    logic [TAG_W-1:0] near;
+
+    // A second far record is after the first one's end, so it is queued. The
+    // record a cycle after it, with a lead of 4, starts before its end,
+    // although the 32-bit difference alone would put it after.
+    second = grant_new_tag();
+    near = grant_new_tag();
+    @(negedge clk);
+    grant_send(local_time + 32'd1 + distance, 17'd10, 1'b0, second);
+    grant_send(local_time + 32'd6, 17'd10, 1'b0, near);
+    grant_far_report(near, MISS_ORDER, 4, {what, ": record with a lead of 4 behind the second far one"});
+    grant_pause(100);
     check(rbl_psm_grant_model_outcome(gm, int'(far)) == GM_PENDING && !grant_miss_time.exists(int'(far)),
           {what, ": record B has an outcome 2^31 cycles before its start"});
+    check(rbl_psm_grant_model_outcome(gm, int'(second)) == GM_PENDING && !grant_miss_time.exists(int'(second)),
+          {what, ": second far record has an outcome 2^31 cycles before its start"});
   end else begin
     grant_drain();
   end
 endtask
 
-// The far future record can only leave by a main reset, so that round comes last
+// The far future records can only leave by a main reset, so that round comes last
 task automatic test_grant_far_start();
   grant_bring_up(.t_hold(0), .t_aware(1), .t_lowpower(40));
   reg_write(ADDR_GUARD, 32'd20);
@@ -2063,12 +2078,15 @@ task automatic test_grant_far_start();
   grant_far_round(32'h8000_0001, "start 2^31 + 1 after acceptance");
   grant_far_round(32'h7FFF_FFFF, "start 2^31 - 1 after acceptance");
 
+  metric("order_misses", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + MISS_ORDER)));
+  metric("past_misses", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_MISS_BASE + MISS_PAST)));
+  metric("served_before_reset", $sformatf("%0d", rbl_psm_grant_model_stat(gm, GM_ST_SERVED)));
   main_reset(8);
   configure(.t_hold(0), .t_aware(1), .t_lowpower(40));
   olt_allow(3'b111);
   grant_full_power();
-  check(rbl_psm_grant_model_stat(gm, GM_ST_DROPPED) == 1,
-        $sformatf("%0d records dropped by the main reset, expected the far one alone",
+  check(rbl_psm_grant_model_stat(gm, GM_ST_DROPPED) == 2,
+        $sformatf("%0d records dropped by the main reset, expected the two far ones",
                   rbl_psm_grant_model_stat(gm, GM_ST_DROPPED)));
   grant_finish();
 endtask
