@@ -1425,6 +1425,7 @@ task automatic test_sleep_early_point();
   int lock_sum;
   real ratio;
   real osc_ppm;
+  real targets[12];
   osc_ppm = real'($urandom_range(0, 280)) - 140.0;
   sleep_set_osc(osc_ppm, 0.0);
   sleep_start(.t_lowpower(1000), .t_listen(4), .t_sleep(frames));
@@ -1435,12 +1436,14 @@ task automatic test_sleep_early_point();
   sleep_enter(MODE_WATCH, 8 * FRAME_CYCLES, "watchful entry");
   sleep_wait_wake(longint'(frames + 4) * FRAME_CYCLES, "first timed wake");
 
-  // lock times for points about 0.5 to 7.5 ticks after R, as the arm's cycle
-  // within its tick moves the point by up to one tick
-  for (int round = 1; round <= 8; round++) begin
+  // Lock times for points about 0.5 to 7.5 ticks after R, then four more
+  // across the ticks right after the landing, where the catch-up still runs.
+  // The arm's cycle within its tick moves each point by up to half a tick.
+  targets = '{0.5, 1.5, 2.5, 3.5, 4.5, 5.5, 6.5, 7.5, 4.25, 4.75, 5.25, 5.75};
+  foreach (targets[round]) begin
     string what;
-    what = $sformatf("point_%0d", round);
-    early_set_lock(136_514 + 9_492 - int'((real'(round) - 0.5) * SLEEP_TICK_CYCLES), lock_sum);
+    what = $sformatf("point_%0d", round + 1);
+    early_set_lock(136_514 + 9_492 - int'(targets[round] * SLEEP_TICK_CYCLES), lock_sum);
     sleep_wait_relock(8 * FRAME_CYCLES, {what, ": relock"});
     wait_cycles(2_000);
     sleep_read_ratio(ratio);
@@ -1452,7 +1455,7 @@ task automatic test_sleep_early_point();
   end
   metric("rounds_checked", $sformatf("%0d", checked));
   metric("watch_on_cycles_after_edge", $sformatf("%0d", offset_seen));
-  check(checked >= 6, $sformatf("%0d of 8 rounds could be judged", checked));
+  check(checked >= 10, $sformatf("%0d of 12 rounds could be judged", checked));
 endtask
 
 task automatic run_sleep_test(input string name, output bit known);
