@@ -172,8 +172,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Short traffic wakes. The engine sleeps with the true ratio loaded, and a
 // class occupancy wakes it 100 to 4,000 cycles into each receiver-off
-// interval, and every sixth interval runs 40 ticks so that its correction
-// is made. The occupancy holds until the estimator has taken the first
+// interval, or 40 ticks into every sixth so that its correction is made.
+// The occupancy holds until the estimator has taken the first
 // in-sync strobe after the wake, whose reload applies the wake correction
 // over the few ticks since the strobe before the sleep, and then clears, so
 // the engine sleeps again on the corrected ratio. The phase budget leaves
