@@ -4,7 +4,9 @@
 // updated, so each entry sees every earlier entry's grant in visit order.
 // The state is written back in slot B. Before each surplus class a serial
 // divider forms its share from the capacity left less the class's burst
-// reserve.
+// reserve. The first share round of a class visits the whole table and lists
+// the entries that can still take words; up to two more rounds and the fill
+// pass then visit only that list, each round dividing what is left again.
 module rbl_dba_pass
   import rbl_dba_pkg::*;
 #(
@@ -70,6 +72,7 @@ module rbl_dba_pass
   localparam logic [CLASS_W-1:0] LAST_CLASS = CLASS_W'(NUM_CLASSES - 1);
   localparam logic [ALLOC_W-1:0] LAST_ENTRY = ALLOC_W'(NUM_ALLOC - 1);
   localparam logic [COUNT_W-1:0] RECORD_LIMIT = COUNT_W'(MAP_RECORDS);
+  localparam logic [1:0] LAST_ROUND = 2'd2;
 
   typedef enum logic [3:0] {
     PHASE_IDLE,
@@ -93,7 +96,11 @@ module rbl_dba_pass
   logic           [SHARE_W-1:0] share_r;
   logic           [ FREE_W-1:0] free_r;
   logic           [COUNT_W-1:0] records_r;
-  logic                         still_eligible_r;
+  logic           [        1:0] round_r;
+  logic                         list_pass_r;
+  logic           [  ALLOC_W:0] list_count_r;
+  logic           [ WSUM_W-1:0] list_weight_r;
+  logic           [ALLOC_W-1:0] list_last_r;
   logic                         pass1_done_r;
   logic                         surplus_done_r;
 
@@ -106,11 +113,18 @@ module rbl_dba_pass
   logic               issue;
   logic               issue_last;
   logic [ALLOC_W-1:0] issue_entry;
+  logic               pass_begin;
+  logic [ALLOC_W-1:0] list_rd_addr;
+  logic [ALLOC_W-1:0] list_entry;
 
   assign running = phase_r == PHASE_PASS1 || phase_r == PHASE_SHARE || phase_r == PHASE_FILL;
   assign issue = running && !i_slot;
-  assign issue_last = issue_count_r == LAST_ENTRY;
-  assign issue_entry = first_entry_r + issue_count_r;
+  assign issue_last = issue_count_r == (list_pass_r ? list_last_r : LAST_ENTRY);
+  assign issue_entry = list_pass_r ? list_entry : first_entry_r + issue_count_r;
+
+  // The list is read one cycle ahead of the issue, at the count the issue
+  // will use, so a pass can start in either slot.
+  assign list_rd_addr = pass_begin ? '0 : issue ? issue_count_r + 1'b1 : issue_count_r;
 
   assign o_cfg_rd_en = issue;
   assign o_cfg_rd_addr = issue ? issue_entry : '0;
@@ -162,7 +176,7 @@ module rbl_dba_pass
   logic                           p6_dbru_due;
   logic                           p6_first_wants;
   logic                           p6_eligible;
-  logic                           p6_keeps_eligible;
+  logic                           p6_takes_more;
   logic           [    REM_W-1:0] p6_new_rem;
   surplus_class_e                 p6_class;
   logic           [ WEIGHT_W-1:0] p6_weight;
@@ -208,7 +222,7 @@ module rbl_dba_pass
       .o_dbru_due        (p6_dbru_due),
       .o_first_wants     (p6_first_wants),
       .o_eligible        (p6_eligible),
-      .o_keeps_eligible  (p6_keeps_eligible),
+      .o_takes_more      (p6_takes_more),
       .o_new_rem         (p6_new_rem),
       .o_class           (p6_class),
       .o_weight          (p6_weight)
@@ -272,7 +286,7 @@ module rbl_dba_pass
   logic                           d1_active;
   logic                           d1_low_power;
   logic                           d1_eligible;
-  logic                           d1_keeps_eligible;
+  logic                           d1_takes_more;
   logic           [    REM_W-1:0] d1_new_rem;
   surplus_class_e                 d1_class;
   logic           [ WEIGHT_W-1:0] d1_weight;
@@ -307,7 +321,7 @@ module rbl_dba_pass
       d1_active <= p6_active;
       d1_low_power <= p6_low_power;
       d1_eligible <= p6_eligible;
-      d1_keeps_eligible <= p6_keeps_eligible;
+      d1_takes_more <= p6_takes_more;
       d1_new_rem <= p6_new_rem;
       d1_class <= p6_class;
       d1_weight <= p6_weight;
@@ -351,15 +365,14 @@ module rbl_dba_pass
   // Running values; free and the record count load at pass 1 start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r           <= '0;
-      records_r        <= '0;
-      onu_seen_r       <= '0;
-      onu_record_r     <= '0;
-      prev_valid_r     <= 1'b0;
-      prev_onu_r       <= '0;
-      prev_active_r    <= 1'b0;
-      prev_made_r      <= 1'b0;
-      still_eligible_r <= 1'b0;
+      free_r        <= '0;
+      records_r     <= '0;
+      onu_seen_r    <= '0;
+      onu_record_r  <= '0;
+      prev_valid_r  <= 1'b0;
+      prev_onu_r    <= '0;
+      prev_active_r <= 1'b0;
+      prev_made_r   <= 1'b0;
     end else if (i_build_start) begin
       onu_seen_r   <= '0;
       onu_record_r <= '0;
@@ -368,9 +381,6 @@ module rbl_dba_pass
       if (phase_r == PHASE_IDLE && i_pass1_start) begin
         free_r    <= i_free_init;
         records_r <= i_records_init;
-      end
-      if (phase_r == PHASE_DIVIDE) begin
-        still_eligible_r <= 1'b0;
       end
       if (d1_valid) begin
         if (made) begin
@@ -382,9 +392,6 @@ module rbl_dba_pass
         end
         if (d1_pass1 && d1_active) begin
           onu_seen_r[d1_onu] <= 1'b1;
-        end
-        if (!d1_pass1 && !d1_fill && d1_eligible && (!made || short || d1_keeps_eligible)) begin
-          still_eligible_r <= 1'b1;
         end
         prev_valid_r  <= 1'b1;
         prev_onu_r    <= d1_onu;
@@ -414,6 +421,13 @@ module rbl_dba_pass
   logic           [ONU_IDX_W-1:0] d2_onu;
   logic           [   COST_W-1:0] d2_onu_cost;
   logic                           d2_onu_had_record;
+  logic                           d2_append;
+  logic                           can_take;
+
+  // After a share round grant the entry can still take words when it got
+  // less than its capped want, or when the full want leaves demand, credit
+  // and room
+  assign can_take = d1_eligible && (((!made || short) && d1_target != '0) || d1_takes_more);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,6 +455,7 @@ module rbl_dba_pass
       d2_onu            <= d1_onu;
       d2_onu_cost       <= d1_onu_cost;
       d2_onu_had_record <= d1_onu_had_record;
+      d2_append         <= !d1_pass1 && !d1_fill && can_take;
     end
   end
 
@@ -518,20 +533,49 @@ module rbl_dba_pass
   );
 
   // ------------------------------------------------------------------------
+  // Entries that can still take words, in visit order
+
+  logic list_append;
+
+  assign list_append = d2_valid && d2_append;
+
+  rbl_dba_ram_1r1w #(
+      .DEPTH(NUM_ALLOC),
+      .WIDTH(ALLOC_W)
+  ) u_list (
+      .i_clk    (i_clk),
+      .i_wr_en  (list_append),
+      .i_wr_addr(list_count_r[ALLOC_W-1:0]),
+      .i_wr_data(d2_index),
+      .i_rd_en  (pass_begin || list_pass_r),
+      .i_rd_addr(list_rd_addr),
+      .o_rd_data(list_entry)
+  );
+
+  // ------------------------------------------------------------------------
   // Pass sequence
 
   logic front_busy;
+  logic round_busy;
   logic pipe_busy;
   logic divide_start;
+  logic divide_class;
+  logic divide_round;
   logic divide_busy;
   logic divide_done;
   logic [SHARE_W-1:0] quotient;
   logic class_taken;
+  logic more_words;
+  logic fill_start;
   logic [RESERVE_W:0] spare_words;
   logic [FREE_W-1:0] share_words;
+  logic [FREE_W-1:0] divide_words;
+  logic [WSUM_W-1:0] divide_weight;
 
-  // The running values are final once no entry is left before the write-back
+  // The running values are final once no entry is left before the write-back,
+  // and the list once the last append is done
   assign front_busy = read_valid_r || prep_busy || d1_valid;
+  assign round_busy = front_busy || d2_valid;
   assign pipe_busy  = front_busy || d2_valid || update_busy;
   // Class select kept inside the five classes
   logic [   WSUM_W-1:0] class_weight;
@@ -548,12 +592,28 @@ module rbl_dba_pass
     end
   end
 
-  assign class_taken  = class_weight != '0;
+  assign class_taken = class_weight != '0;
+  assign more_words = free_r != '0 && list_count_r != '0;
 
   // Capacity shared by the class: free less its reserve, at least 0
-  assign spare_words  = (RESERVE_W + 1)'(free_r) - (RESERVE_W + 1)'(class_reserve);
-  assign share_words  = spare_words[RESERVE_W] ? '0 : spare_words[FREE_W-1:0];
-  assign divide_start = phase_r == PHASE_CLASS && class_taken;
+  assign spare_words = (RESERVE_W + 1)'(free_r) - (RESERVE_W + 1)'(class_reserve);
+  assign share_words = spare_words[RESERVE_W] ? '0 : spare_words[FREE_W-1:0];
+
+  // The first round shares free less the reserve by the class weight, a later
+  // one all of free by the weight of the listed entries
+  assign divide_class = phase_r == PHASE_CLASS && class_taken;
+  assign divide_round = phase_r == PHASE_SHARE_DRAIN && !round_busy && more_words
+      && round_r != LAST_ROUND;
+  assign divide_start = divide_class || divide_round;
+  assign divide_words = divide_class ? share_words : free_r;
+  assign divide_weight = divide_class ? class_weight : list_weight_r;
+
+  // The fill pass reads the entries the last round wrote, so it waits for
+  // their write-back
+  assign fill_start = phase_r == PHASE_SHARE_DRAIN && !pipe_busy && more_words
+      && round_r == LAST_ROUND;
+  assign pass_begin = (phase_r == PHASE_IDLE && i_pass1_start)
+      || (phase_r == PHASE_DIVIDE && divide_done) || fill_start;
 
   rbl_dba_divider #(
       .DIVIDEND_W(SHARE_W),
@@ -562,8 +622,8 @@ module rbl_dba_pass
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (divide_start),
-      .i_dividend({share_words, REM_W'(0)}),
-      .i_divisor (class_weight),
+      .i_dividend({divide_words, REM_W'(0)}),
+      .i_divisor (divide_weight),
       .o_busy    (divide_busy),
       .o_done    (divide_done),
       .o_quotient(quotient)
@@ -575,10 +635,33 @@ module rbl_dba_pass
     end
   end
 
+  // List length and weight of the round in progress; a new round restarts
+  // them once its divide has taken the weight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_count_r  <= '0;
+      list_weight_r <= '0;
+      list_last_r   <= '0;
+    end else begin
+      if (pass_begin) begin
+        list_last_r <= ALLOC_W'(list_count_r - 1'b1);
+      end
+      if (phase_r == PHASE_DIVIDE && divide_done) begin
+        list_count_r  <= '0;
+        list_weight_r <= '0;
+      end else if (list_append) begin
+        list_count_r  <= list_count_r + 1'b1;
+        list_weight_r <= list_weight_r + WSUM_W'(d2_weight);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r        <= PHASE_IDLE;
       class_r        <= '0;
+      round_r        <= '0;
+      list_pass_r    <= 1'b0;
       first_entry_r  <= '0;
       issue_count_r  <= '0;
       pass1_done_r   <= 1'b0;
@@ -589,12 +672,15 @@ module rbl_dba_pass
       if (issue) begin
         issue_count_r <= issue_count_r + 1'b1;
       end
+      if (pass_begin) begin
+        issue_count_r <= '0;
+      end
       case (phase_r)
         PHASE_IDLE: begin
           if (i_pass1_start) begin
             phase_r       <= PHASE_PASS1;
             first_entry_r <= '0;
-            issue_count_r <= '0;
+            list_pass_r   <= 1'b0;
           end
         end
         PHASE_PASS1: begin
@@ -615,6 +701,7 @@ module rbl_dba_pass
           end
         end
         PHASE_CLASS: begin
+          round_r <= '0;
           if (class_taken) begin
             phase_r <= PHASE_DIVIDE;
           end else if (class_r == LAST_CLASS) begin
@@ -627,7 +714,7 @@ module rbl_dba_pass
           if (divide_done) begin
             phase_r       <= PHASE_SHARE;
             first_entry_r <= i_rotation;
-            issue_count_r <= '0;
+            list_pass_r   <= round_r != '0;
           end
         end
         PHASE_SHARE: begin
@@ -636,10 +723,15 @@ module rbl_dba_pass
           end
         end
         PHASE_SHARE_DRAIN: begin
-          if (!front_busy) begin
-            if (free_r != '0 && still_eligible_r) begin
-              phase_r <= PHASE_FILL;
-            end else if (class_r == LAST_CLASS) begin
+          if (divide_round) begin
+            phase_r <= PHASE_DIVIDE;
+            round_r <= round_r + 1'b1;
+          end else if (fill_start) begin
+            phase_r     <= PHASE_FILL;
+            list_pass_r <= 1'b1;
+          end else if (!round_busy && !more_words) begin
+            list_pass_r <= 1'b0;
+            if (class_r == LAST_CLASS) begin
               phase_r <= PHASE_SURPLUS_DRAIN;
             end else begin
               phase_r <= PHASE_CLASS;
@@ -654,6 +746,7 @@ module rbl_dba_pass
         end
         PHASE_FILL_DRAIN: begin
           if (!front_busy) begin
+            list_pass_r <= 1'b0;
             if (class_r == LAST_CLASS) begin
               phase_r <= PHASE_SURPLUS_DRAIN;
             end else begin
@@ -765,6 +858,32 @@ module rbl_dba_pass
   // The divider starts only when the capacity is final
   a_divide_alone :
   assert property (divide_start |-> !front_busy && !divide_busy);
+
+  // The list is built only in share rounds and read only by later rounds and
+  // the fill pass; a round lists at most the entries it visits and never
+  // overwrites a listed entry it has not read yet
+  a_list_append_share :
+  assert property (list_append |-> phase_r == PHASE_SHARE || phase_r == PHASE_SHARE_DRAIN);
+
+  a_list_fits :
+  assert property (list_count_r <= (ALLOC_W + 1)'(NUM_ALLOC));
+
+  a_list_shrinks :
+  assert property (list_append && list_pass_r |-> list_count_r <= (ALLOC_W + 1)'(list_last_r));
+
+  a_list_behind_reads :
+  assert property (list_append && list_pass_r && phase_r == PHASE_SHARE
+      |-> list_count_r < (ALLOC_W + 1)'(issue_count_r));
+
+  a_fill_on_list :
+  assert property (phase_r == PHASE_FILL |-> list_pass_r && round_r == LAST_ROUND);
+
+  a_list_pass_nonempty :
+  assert property (pass_begin && phase_r != PHASE_IDLE && !(phase_r == PHASE_DIVIDE
+      && round_r == '0) |-> list_count_r != '0);
+
+  a_round_bound :
+  assert property (round_r <= LAST_ROUND);
 `endif
 
 endmodule

@@ -2,9 +2,10 @@
 // inputs of the grant decision. In pass 1 it resets a new configuration, adds
 // the credits, steps the phases and turns the report into demand, then folds
 // the fixed and assured rules into one target (the grant the entry would get
-// with unlimited capacity). In a surplus pass it forms the share want and
-// caps it by demand, credit and the record size. Six stages, one entry every
-// two cycles; nothing here depends on an earlier entry.
+// with unlimited capacity). In a surplus pass it forms the share want, caps it
+// by demand, credit and the record size, and tells whether a full grant would
+// leave the entry able to take more. Six stages, one entry every two cycles;
+// nothing here depends on an earlier entry.
 module rbl_dba_pass_prep
   import rbl_dba_pkg::*;
 #(
@@ -66,7 +67,7 @@ module rbl_dba_pass_prep
     output logic                                   o_dbru_due,
     output logic                                   o_first_wants,
     output logic                                   o_eligible,
-    output logic                                   o_keeps_eligible,
+    output logic                                   o_takes_more,
     output logic           [            REM_W-1:0] o_new_rem,
     output surplus_class_e                         o_class,
     output logic           [         WEIGHT_W-1:0] o_weight
@@ -321,6 +322,7 @@ module rbl_dba_pass_prep
   logic           [LOW_SUM_W-1:0] p3_low_sum;
   logic           [PRODUCT_W-1:0] p3_product_high;
   logic           [ CREDIT_W-1:0] p3_credit_limit;
+  logic           [  GRANT_W-1:0] p3_surplus_limit;
   logic                           p3_eligible;
 
   always_ff @(posedge i_clk) begin
@@ -354,6 +356,7 @@ module rbl_dba_pass_prep
       p3_low_sum         <= low_sum;
       p3_product_high    <= p2_product_high;
       p3_credit_limit    <= credit_limit;
+      p3_surplus_limit   <= p2_surplus_limit;
       p3_eligible        <= eligible;
     end
   end
@@ -408,6 +411,7 @@ module rbl_dba_pass_prep
   logic           [    OCC_W-1:0] p4_want;
   logic           [    REM_W-1:0] p4_new_rem;
   logic           [ CREDIT_W-1:0] p4_demand_limit;
+  logic           [  GRANT_W-1:0] p4_surplus_limit;
   logic                           p4_eligible;
 
   always_ff @(posedge i_clk) begin
@@ -443,6 +447,7 @@ module rbl_dba_pass_prep
       p4_want             <= want;
       p4_new_rem          <= p3_low_sum[REM_W-1:0];
       p4_demand_limit     <= demand_limit;
+      p4_surplus_limit    <= p3_surplus_limit;
       p4_eligible         <= p3_eligible;
     end
   end
@@ -490,6 +495,7 @@ module rbl_dba_pass_prep
   logic           [    OCC_W-1:0] p5_demand_floor;
   logic           [    SUM_W-1:0] p5_assured_top;
   logic           [ CREDIT_W-1:0] p5_grant_top;
+  logic           [  GRANT_W-1:0] p5_surplus_limit;
   logic           [    REM_W-1:0] p5_new_rem;
   logic                           p5_eligible;
 
@@ -523,6 +529,7 @@ module rbl_dba_pass_prep
       p5_demand_floor     <= demand_floor;
       p5_assured_top      <= assured_top;
       p5_grant_top        <= grant_top;
+      p5_surplus_limit    <= p4_surplus_limit;
       p5_new_rem          <= p4_new_rem;
       p5_eligible         <= p4_eligible;
     end
@@ -539,6 +546,7 @@ module rbl_dba_pass_prep
   logic [GRANT_W-1:0] pass_target;
   logic [GRANT_W-1:0] target;
   logic               keeps_eligible;
+  logic               takes_more;
 
   assign floor_below_top   = p5_demand_floor < OCC_W'(p5_assured_top);
   assign floor_below_limit = p5_demand_floor < OCC_W'(p5_pass_limit);
@@ -563,9 +571,10 @@ module rbl_dba_pass_prep
     end
   end
 
-  // A full grant still leaves demand and credit
+  // A full grant still leaves demand, credit and room in the record
   assign keeps_eligible = OCC_W'(p5_grant_top) < p5_state.demand
       && p5_grant_top < p5_state.max_credit;
+  assign takes_more = keeps_eligible && p5_grant_top < CREDIT_W'(p5_surplus_limit);
 
   logic p6_valid;
 
@@ -595,7 +604,7 @@ module rbl_dba_pass_prep
       o_dbru_due         <= p5_dbru_due;
       o_first_wants      <= p5_first_wants;
       o_eligible         <= p5_eligible;
-      o_keeps_eligible   <= keeps_eligible;
+      o_takes_more       <= takes_more;
       o_new_rem          <= p5_new_rem;
       o_class            <= p5_class;
       o_weight           <= p5_weight;
