@@ -182,12 +182,14 @@ module rbl_dba_pass_tb
   report_t m_rep                [NUM_ALLOC];
   int      m_shortfalls;
   int      m_cuts;
-  int      m_surplus_passes;
+  int      m_surplus_reads;
 
   // What the model saw, so a test can show it reached its cases
   int      seen_fill_passes;
   int      seen_fills_ruled_out;
   int      seen_share_passes;
+  int      seen_extra_rounds;
+  int      seen_room_caps;
   int      seen_surplus_records;
   int      seen_surplus_grants;
   int      seen_report_clears;
@@ -258,7 +260,7 @@ module rbl_dba_pass_tb
 
     m_shortfalls = 0;
     m_cuts = 0;
-    m_surplus_passes = 0;
+    m_surplus_reads = 0;
     foreach (onu_seen[u]) begin
       onu_seen[u]   = 0;
       onu_record[u] = 0;
@@ -388,28 +390,41 @@ module rbl_dba_pass_tb
       end
     end
 
-    // Surplus, one class after the other
+    // Surplus, one class after the other: a share round over the table, up
+    // to two more over the entries that can still take words, then the fill
+    // pass over what the last round listed
     for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
       longint share;
+      int list[$];
+      int next_list[$];
+      longint list_weight;
       bit demand_met = 0;
       if (weight_sum[cls-1] == 0) continue;
       share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
       if (reserve[cls-1] > 0) seen_reserved_shares++;
-      for (int fill = 0; fill < 2; fill++) begin
-        if (fill) begin
-          bit any = 0;
-          for (int e = 0; e < NUM_ALLOC; e++) any |= m_eligible(e, cls);
-          if (!(free > 0 && any)) begin
+      list.delete();
+      for (int k = 0; k < NUM_ALLOC; k++) list.push_back((rot + k) % NUM_ALLOC);
+      for (int round = 0; round < 4; round++) begin
+        bit fill = round == 3;
+        if (round > 0) begin
+          if (!(free > 0 && list.size() > 0)) begin
             if (free > 0 && demand_met) seen_fills_ruled_out++;
             break;
           end
-          seen_fill_passes++;
+          if (fill) begin
+            seen_fill_passes++;
+          end else begin
+            share = (free << 16) / list_weight;
+            seen_extra_rounds++;
+          end
         end else begin
           seen_share_passes++;
         end
-        m_surplus_passes++;
-        for (int k = 0; k < NUM_ALLOC; k++) begin
-          int e = (rot + k) % NUM_ALLOC;
+        m_surplus_reads += list.size();
+        next_list.delete();
+        list_weight = 0;
+        foreach (list[k]) begin
+          int e = list[k];
           config_t c = m_cfg[e];
           onu_state_t o = onu_mem[c.onu];
           state_t s = m_state[e];
@@ -438,8 +453,9 @@ module rbl_dba_pass_tb
             g = 0;
           end
           if (g > 0) begin
-            // Demand met with credit to spare leaves the entry out of the fill
+            // Demand met with credit to spare takes the entry off the list
             if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
+            if (!fill && g == lim && g < s.demand && g < s.max_credit) seen_room_caps++;
             seen_surplus_grants++;
             s.payload = GRANT_W'(s.payload + g);
             free -= fixed_cost + g;
@@ -453,7 +469,13 @@ module rbl_dba_pass_tb
             end
           end
           m_state[e] = s;
+          if (!fill && s.demand > 0 && s.max_credit > 0
+              && GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload > 0) begin
+            next_list.push_back(e);
+            list_weight += c.weight;
+          end
         end
+        if (!fill) list = next_list;
       end
     end
   endfunction
@@ -501,6 +523,11 @@ module rbl_dba_pass_tb
     c.enable = mix == MIX_BUDGET || chance(90);
     c.reporting = mix == MIX_BUDGET ? 1'b0 : chance(70);
     c.surplus_class = surplus_class_e'(mix == MIX_BUDGET ? pick(1, 5) : pick(0, 5));
+    // Saturation keeps the non-assured class to a few entries, so that its
+    // shares can pass the record size and go round again
+    if (mix == MIX_SATURATE && c.surplus_class == CLASS_NA && pick(0, NUM_ALLOC / 16) != 0) begin
+      c.surplus_class = surplus_class_e'(pick(2, 5));
+    end
     c.weight = mix == MIX_BUDGET ?
         WEIGHT_W'(pick(1, 255)) : (chance(10) ? '0 : WEIGHT_W'($urandom));
     c.service_interval = PHASE_W'($urandom);
@@ -527,7 +554,7 @@ module rbl_dba_pass_tb
       c.max_bucket = 16'hFFFF;
     end
     // Every class leaves capacity and a light entry with credit after its
-    // share pass, so each of the five classes takes both passes
+    // share rounds, so each of the five classes takes its fill pass
     if (mix == MIX_BUDGET) begin
       c.fixed_words = '0;
       c.assured_rate = '0;
@@ -702,6 +729,7 @@ module rbl_dba_pass_tb
     if (chance(30)) free_start = pick(0, free_start);
     records_start = 0;
     if (mix == MIX_RECORDS) records_start = pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
+    else if (mix == MIX_BUDGET && build_number % 2 == 1) records_start = MAP_RECORDS;
     else if (chance(20)) records_start = pick(0, 8);
 
     // The model starts from the tables as they are now
@@ -774,13 +802,12 @@ module rbl_dba_pass_tb
       tb_fail($sformatf(
               "build %0d record cuts %0d, model %0d", build_number, cut_seen - cut_base, m_cuts));
     end
-    if (surplus_reads != NUM_ALLOC * m_surplus_passes) begin
+    if (surplus_reads != m_surplus_reads) begin
       tb_fail($sformatf(
-              "build %0d surplus read %0d configs, model %0d passes of %0d entries",
+              "build %0d surplus read %0d configs, model %0d",
               build_number,
               surplus_reads,
-              m_surplus_passes,
-              NUM_ALLOC
+              m_surplus_reads
               ));
     end
     seen_shortfalls += m_shortfalls;
@@ -849,6 +876,8 @@ module rbl_dba_pass_tb
     metric("surplus_cycles_worst", $sformatf("%0d", surplus_cycles_worst));
     metric("pass_cycles_worst", $sformatf("%0d", build_cycles_worst));
     metric("share_passes", $sformatf("%0d", seen_share_passes));
+    metric("extra_share_rounds", $sformatf("%0d", seen_extra_rounds));
+    metric("record_room_caps", $sformatf("%0d", seen_room_caps));
     metric("fill_passes", $sformatf("%0d", seen_fill_passes));
     metric("fills_ruled_out", $sformatf("%0d", seen_fills_ruled_out));
     metric("surplus_grants", $sformatf("%0d", seen_surplus_grants));
@@ -867,8 +896,11 @@ module rbl_dba_pass_tb
     if (seen_new_resets == 0) tb_fail("no config reset");
     if (mix != MIX_BUDGET && seen_report_clears == 0) tb_fail("no report cleared");
     if (mix == MIX_RECORDS && seen_records_full == 0) tb_fail("record limit never reached");
-    if ((mix == MIX_SATURATE || mix == MIX_BUDGET) && seen_fill_passes == 0)
-      tb_fail("no fill pass");
+    // Under saturation the later share rounds mostly leave no word for the
+    // fill pass, while cut records keep entries listed to the end
+    if ((mix == MIX_RECORDS || mix == MIX_BUDGET) && seen_fill_passes == 0) tb_fail("no fill pass");
+    if (mix == MIX_SATURATE && seen_room_caps == 0) tb_fail("no share held to the record size");
+    if (mix == MIX_SATURATE && seen_extra_rounds == 0) tb_fail("no second share round");
 
     // With more entries than records, pass 1 mostly fills the map and the
     // record limit keeps the light class eligible, so only the smaller
@@ -876,11 +908,14 @@ module rbl_dba_pass_tb
     if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen_fills_ruled_out == 0) begin
       tb_fail("no fill pass ruled out by met demand");
     end
-    if (mix == MIX_BUDGET && surplus_cycles_worst < 20 * NUM_ALLOC) begin
+    // With the record count full every entry is cut and stays listed, so each
+    // class runs its table round and three list passes over all its entries
+    if (mix == MIX_BUDGET && surplus_cycles_worst < 16 * NUM_ALLOC) begin
       tb_fail($sformatf("budget test ran only %0d surplus cycles", surplus_cycles_worst));
     end
 
-    // Our part of the build: pass 1, ten surplus passes and five divides
+    // Our part of the build: pass 1, five table rounds, list passes over at
+    // most every entry three times, and fifteen divides
     if (build_cycles_worst > 22 * NUM_ALLOC + 256) begin
       tb_fail($sformatf("passes took %0d cycles", build_cycles_worst));
     end
