@@ -233,6 +233,18 @@ Test                           What it checks
                                record and one burst overhead per entry left without
                                surplus. ``BUILD_WORST`` within
                                ``24 * NUM_ALLOC + 512`` with every class active
+``dba_surplus_capped``         One best-effort class of four non-reporting
+                               entries on their own ONUs, weights 14, 1, 233
+                               and 169, with ``FRAME_WORDS`` 40,000 and no
+                               limit from the credits, so the weight-233 and
+                               weight-169 shares pass the 16,383 words of a
+                               record. Over 256 maps, from the maps read: each
+                               entry's words within 5 % of its share of what
+                               the class received, where an entry whose
+                               weight's share passes its record limit gets the
+                               limit and the rest is divided again by weight
+                               among the others, and no word idle while an
+                               entry is below its record limit
 ``dba_reports_line_rate``      Every entry has a DBRu-only record in every map.
                                Bursts of one report a cycle for the two maps before
                                the last one built, up to ``2 * MAP_RECORDS + 64`` a
@@ -308,6 +320,8 @@ that builds nothing because the init walk is still running is counted apart
 from one that finds ``CTRL.ENABLE`` clear, because the two are separate rules
 of the specification. The ``_in_build`` and ``_no_buffer`` points count the
 frame starts that also find a build running or both buffers holding a map.
+``surplus_share_capped`` counts the maps in which a surplus entry's weight
+share of what its class received is above its record limit.
 
 ==================================  ==========================================
 Cover point                         Test that aims at it
@@ -333,6 +347,7 @@ Cover point                         Test that aims at it
 ``frame_start_with_apb_write``      ``dba_soak``
 ``reset_in_build``                  ``dba_reset_mid_build``
 ``reset_in_map_read``               ``dba_reset_mid_build``
+``surplus_share_capped``            ``dba_surplus_capped``
 ==================================  ==========================================
 
 The script ``dv/tests/check_dba_cover.py`` takes the names from the first

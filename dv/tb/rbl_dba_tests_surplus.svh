@@ -252,3 +252,146 @@ task automatic test_surplus_saturation();
   check(idle_unexplained == 0, $sformatf("%0d idle words without a reason", idle_unexplained));
   check(missed_maps == 0, $sformatf("%0d maps with an eligible entry of a funded class left out", missed_maps));
 endtask
+
+// Weighted shares of total words with a cap on each. An entry whose share
+// would pass its cap gets the cap, and what it leaves is divided again by
+// weight among the others.
+function automatic void capped_shares(input real total, input int weight[], input real cap[], ref real share[]);
+  bit capped[];
+  bit changed;
+  real left;
+  longint weight_sum;
+  capped = new[weight.size()];
+  share = new[weight.size()];
+  left = total;
+  do begin
+    changed = 1'b0;
+    weight_sum = 0;
+    foreach (weight[i]) if (!capped[i]) weight_sum += weight[i];
+    if (weight_sum == 0) break;
+    foreach (weight[i]) begin
+      if (capped[i] || left * real'(weight[i]) / real'(weight_sum) <= cap[i]) continue;
+      capped[i] = 1'b1;
+      share[i] = cap[i];
+      left -= cap[i];
+      changed = 1'b1;
+    end
+  end while (changed);
+  foreach (weight[i]) begin
+    if (capped[i]) continue;
+    share[i] = weight_sum > 0 ? left * real'(weight[i]) / real'(weight_sum) : 0.0;
+  end
+endfunction
+
+task automatic test_surplus_capped();
+  int weights[];
+  int entries;
+  int maps;
+  int outcome;
+  int payload[MAX_ALLOC];
+  longint words[];
+  real expected[];
+  real share[];
+  real cap[];
+  int capped_maps;
+  int idle_maps;
+  real worst_error;
+  int worst_entry;
+  contract_t contract;
+
+  env.start();
+  weights = '{14, 1, 233, 169};
+  entries = weights.size();
+  maps = map_count(256, 256, 256);
+  env.max_cycles += longint'(maps) * 2 * longint'(env.frame_period);
+  words = new[entries];
+  expected = new[entries];
+  cap = new[entries];
+
+  // One best-effort class of four non-reporting entries, each alone on its
+  // ONU with profile 0, none bound by its credits
+  env.reg_write(ADDR_FRAME_WORDS, 32'd40_000);
+  env.onus_up(entries);
+  for (int e = 0; e < entries; e++) begin
+    contract = plain_contract(4000 + e, e);
+    contract.surplus_class = CLASS_BE0;
+    contract.weight = weights[e];
+    contract.max_rate = 65535;
+    contract.max_bucket = 65535;
+    env.table_write(e, contract);
+    words[e] = 0;
+    expected[e] = 0.0;
+    cap[e] = real'(GRANT_MAX);
+  end
+  env.enable();
+
+  // The weight-233 and weight-169 shares are above what one record holds,
+  // so what they cannot take must go to the other two by weight. The
+  // expected words are summed map by map because the cap is per record.
+  capped_maps = 0;
+  idle_maps = 0;
+  for (int map = 0; map < maps; map++) begin
+    longint received;
+    int idle;
+    bit any_capped;
+    quick_frame(outcome);
+    check(outcome == FS_BUILT, $sformatf("map %0d not built", map));
+    surplus_payloads(payload);
+
+    received = 0;
+    for (int e = 0; e < entries; e++) begin
+      check(payload[e] > 0, $sformatf("map %0d: entry %0d (weight %0d) has no record", map, e, weights[e]));
+      words[e] += payload[e];
+      received += payload[e];
+    end
+    capped_shares(real'(received), weights, cap, share);
+    any_capped = 1'b0;
+    for (int e = 0; e < entries; e++) begin
+      expected[e] += share[e];
+      if (share[e] >= cap[e]) any_capped = 1'b1;
+    end
+    if (any_capped) begin
+      capped_maps++;
+      env.note_cover("surplus_share_capped");
+    end
+
+    // Words left idle while an entry is below its record limit
+    idle = env.map_frame_words - int'(env.vif.last_map_end);
+    if (idle > 0) begin
+      for (int e = 0; e < entries; e++) begin
+        if (payload[e] < int'(GRANT_MAX)) begin
+          idle_maps++;
+          $display("map %0d: %0d words idle while entry %0d has %0d", map, idle, e, payload[e]);
+          break;
+        end
+      end
+    end
+  end
+
+  worst_error = 0.0;
+  worst_entry = -1;
+  for (int e = 0; e < entries; e++) begin
+    real error;
+    error = 100.0 * (real'(words[e]) - expected[e]) / expected[e];
+    if (error < 0.0) error = -error;
+    metric($sformatf("surplus_capped_words %0d weight %0d words %0d expected %0.0f error_pct %0.2f", e, weights[e],
+                     words[e], expected[e], error));
+    if (error > worst_error) begin
+      worst_error = error;
+      worst_entry = e;
+    end
+  end
+  metric($sformatf("surplus_capped_share_error_pct_worst %0.2f", worst_error));
+  metric($sformatf("surplus_capped_maps %0d of %0d", capped_maps, maps));
+  metric($sformatf("surplus_capped_idle_maps %0d", idle_maps));
+
+  env.settle();
+  env.check_registers();
+
+  check(capped_maps == maps, $sformatf("the record limit capped a share in only %0d of %0d maps", capped_maps,
+                                       maps));
+  check(worst_error <= 5.0, $sformatf("entry %0d (weight %0d) has a share %0.2f %% off its weight's share",
+                                      worst_entry, weights[worst_entry], worst_error));
+  check(idle_maps == 0, $sformatf("%0d maps with words idle while an entry was below its record limit",
+                                  idle_maps));
+endtask
