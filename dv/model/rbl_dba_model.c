@@ -309,6 +309,7 @@ typedef struct {
   int *onu_placed;
   int *onu_ploamu_placed;
   int *onu_reserved;
+  int *share_list[2];
 
   entry_stat_t *entry_stat;
   map_stat_t map_stat;
@@ -365,6 +366,8 @@ void *rbl_dba_model_new(int num_alloc, int num_onu, int map_records, int g_start
   m->onu_placed = (int *)calloc((size_t)num_onu, sizeof(int));
   m->onu_ploamu_placed = (int *)calloc((size_t)num_onu, sizeof(int));
   m->onu_reserved = (int *)calloc((size_t)num_onu, sizeof(int));
+  m->share_list[0] = (int *)calloc((size_t)num_alloc, sizeof(int));
+  m->share_list[1] = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->report_open = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->entry_stat = (entry_stat_t *)calloc((size_t)num_alloc, sizeof(entry_stat_t));
   m->window = (window_t *)calloc(1, sizeof(window_t));
@@ -393,6 +396,8 @@ void rbl_dba_model_free(void *handle) {
   free(m->onu_placed);
   free(m->onu_ploamu_placed);
   free(m->onu_reserved);
+  free(m->share_list[0]);
+  free(m->share_list[1]);
   free(m->report_open);
   free(m->entry_stat);
   free(m->window->entry_surplus);
@@ -1110,13 +1115,18 @@ static void pass1_entry(build_t *b, int entry, uint32_t weight_sum[NUM_CLASSES +
   if (entry_eligible(m, entry, 0)) weight_sum[c->surplus_class] += c->weight;
 }
 
+/* Words the entry's record can still hold */
+static uint32_t record_room(const build_t *b, const state_t *s) {
+  return GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
+}
+
 static void surplus_grant(build_t *b, int entry, uint64_t want) {
   model_t *m = b->m;
   const config_t *c = &m->config[entry];
   state_t *s = &m->state[entry];
   int new_record = !s->has_record;
   uint32_t cost = new_record ? burst_cost(b, c->onu) : 0;
-  uint32_t lim = GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
+  uint32_t lim = record_room(b, s);
   uint32_t avail = cost <= b->free ? b->free - cost : 0;
   uint32_t grant = min_u32(min_u32(s->demand, s->max_credit), min_u32(avail, lim));
 
@@ -1142,42 +1152,66 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   m->map_stat.class_overhead[c->surplus_class] += cost;
 }
 
+/* Weighted grant of one share round */
+static void share_grant(build_t *b, int entry, uint32_t share) {
+  state_t *s = &b->m->state[entry];
+  uint64_t q = (uint64_t)b->m->config[entry].weight * share + s->share_rem;
+  s->share_rem = (uint32_t)(q & 0xFFFFu);
+  surplus_grant(b, entry, q >> 16);
+}
+
+/* Put the entry on the next round's list when it can still take words */
+static void share_keep(build_t *b, int entry, int *list, int *count, uint32_t *weight) {
+  model_t *m = b->m;
+  if (!entry_eligible(m, entry, 0) || record_room(b, &m->state[entry]) == 0) return;
+  list[(*count)++] = entry;
+  *weight += m->config[entry].weight;
+}
+
 static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   model_t *m = b->m;
   int first = b->number & (m->num_alloc - 1);
   uint32_t reserve = m->map_stat.class_reserve[surplus_class];
   uint32_t spare = b->free > reserve ? b->free - reserve : 0;
   uint32_t share;
+  uint32_t list_weight = 0;
+  int *list = m->share_list[0];
+  int count = 0;
+  int round;
   int step;
-  int any_left = 0;
 
   m->map_stat.class_free[surplus_class] = b->free;
   if (weight_sum == 0) return;
   share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
 
-  /* share pass */
+  /* first round over the table */
   for (step = 0; step < m->num_alloc; step++) {
     int entry = (first + step) & (m->num_alloc - 1);
-    state_t *s = &m->state[entry];
-    uint64_t q;
     if (!entry_eligible(m, entry, surplus_class)) continue;
-    q = (uint64_t)m->config[entry].weight * share + s->share_rem;
-    s->share_rem = (uint32_t)(q & 0xFFFFu);
-    surplus_grant(b, entry, q >> 16);
+    share_grant(b, entry, share);
+    share_keep(b, entry, list, &count, &list_weight);
   }
 
-  /* fill pass */
+  /* second and third rounds over the list, without the reserve */
+  for (round = 1; round < 3; round++) {
+    int *next = m->share_list[round & 1];
+    int next_count = 0;
+    uint32_t next_weight = 0;
+    if (b->free == 0 || count == 0) return;
+    share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
+    for (step = 0; step < count; step++) {
+      share_grant(b, list[step], share);
+      share_keep(b, list[step], next, &next_count, &next_weight);
+    }
+    list = next;
+    count = next_count;
+    list_weight = next_weight;
+  }
+
+  /* fill pass over the last list */
   if (b->free == 0) return;
-  for (step = 0; step < m->num_alloc; step++) {
-    if (entry_eligible(m, step, surplus_class)) any_left = 1;
-  }
-  if (!any_left) return;
-  for (step = 0; step < m->num_alloc; step++) {
-    int entry = (first + step) & (m->num_alloc - 1);
-    if (!entry_eligible(m, entry, surplus_class)) continue;
-    surplus_grant(b, entry, m->state[entry].demand);
-  }
+  for (step = 0; step < count; step++) surplus_grant(b, list[step], m->state[list[step]].demand);
 }
 
 /* Burst reserve, eligible entries and their needs, after pass 1 */

@@ -166,6 +166,48 @@ static void test_surplus(void) {
   rbl_dba_model_free(m);
 }
 
+/* Shares above the record size go round again to the entries with room */
+static void test_capped_share(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+  int entry;
+  static const int weights[4] = {14, 1, 233, 169};
+
+  reg_write(m, ADDR_FRAME_WORDS, 40000);
+  for (entry = 0; entry < 4; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    config_write(m, entry, cfg0(40 + entry, entry, 2, 0), cfg1(0, 0, 0, weights[entry]), 0xFFFF0000u,
+                 0xFFFF0000u);
+  }
+
+  /* Round 1 shares 39,744 words by 417: 1334, 95, 16383 (of 22,207) and
+     16107. Round 2 shares 5,825 by 184: 443, 31 and 276 (of 5,350), which
+     fills the weight-169 record. Round 3 shares 5,075 by 15: 4737, and the
+     338 words left of the 339 wanted. */
+  rbl_dba_model_frame_start(m, 0);
+  CHECK((unsigned)rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2) == 6246193u, "first share %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 0) == 13362 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 1) == 19679 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 2) == 5017 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 3) == 27162,
+        "remainders");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "no idle word");
+  count = read_map(m, records, &seq);
+  CHECK(count == 4, "count %d", count);
+  CHECK(R_START(records[0]) == 64 && R_SIZE(records[0]) == 6514, "weight 14: %d %d",
+        R_START(records[0]), R_SIZE(records[0]));
+  CHECK(R_START(records[1]) == 6642 && R_SIZE(records[1]) == 464, "weight 1: %d %d",
+        R_START(records[1]), R_SIZE(records[1]));
+  CHECK(R_START(records[2]) == 7170 && R_SIZE(records[2]) == 16383, "weight 233: %d %d",
+        R_START(records[2]), R_SIZE(records[2]));
+  CHECK(R_START(records[3]) == 23617 && R_SIZE(records[3]) == 16383, "weight 169: %d %d",
+        R_START(records[3]), R_SIZE(records[3]));
+  rbl_dba_model_free(m);
+}
+
 /* A second burst of one ONU is dropped */
 static void test_order_error(void) {
   void *m = fresh(64, 16, 64);
@@ -378,8 +420,9 @@ static void test_burst_reserve(void) {
   config_write(m, 2, cfg0(12, 1, 1, 0), cfg1(0, 0, 0, 2), 0xFFFF0000u, 0xFFFF0000u);
   config_write(m, 3, cfg0(13, 2, 1, 0), cfg1(100, 0, 0, 4), 0xFFFF0000u, 0xFFFF0000u);
 
-  /* free 860, reserve 80, share = 780 * 2^16 / 8; shares 97, 97, 195, 390 and
-     the last word to entry 0 in the fill pass */
+  /* free 860, reserve 80, share = 780 * 2^16 / 8; shares 97, 97, 195, 390.
+     The word left is shared by 8 twice (2^13 each), and only entry 3's
+     remainder reaches a word, in the third round. */
   rbl_dba_model_frame_start(m, 0);
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_FREE_PASS1, 0) == 860, "free after pass 1");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_WEIGHT, 1) == 8, "weight sum");
@@ -389,18 +432,19 @@ static void test_burst_reserve(void) {
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_ELIGIBLE, 1) == 4, "eligible");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_NEED, 1) == 4 * 41, "need");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_OVERHEAD, 1) == 80, "burst words");
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 0) == 32768 &&
-            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 2) == 0,
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 0) == 49152 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 2) == 32768 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 3) == 0,
         "remainders");
   count = read_map(m, records, &seq);
   CHECK(count == 4, "count %d", count);
-  CHECK(R_START(records[0]) == 40 && R_SIZE(records[0]) == 98, "entry 0: %d %d",
+  CHECK(R_START(records[0]) == 40 && R_SIZE(records[0]) == 97, "entry 0: %d %d",
         R_START(records[0]), R_SIZE(records[0]));
-  CHECK(R_START(records[1]) == 138 && R_SIZE(records[1]) == 97, "entry 1: %d %d",
+  CHECK(R_START(records[1]) == 137 && R_SIZE(records[1]) == 97, "entry 1: %d %d",
         R_START(records[1]), R_SIZE(records[1]));
-  CHECK(R_START(records[2]) == 275 && R_SIZE(records[2]) == 195, "entry 2: %d %d",
+  CHECK(R_START(records[2]) == 274 && R_SIZE(records[2]) == 195, "entry 2: %d %d",
         R_START(records[2]), R_SIZE(records[2]));
-  CHECK(R_START(records[3]) == 510 && R_SIZE(records[3]) == 490, "entry 3: %d %d",
+  CHECK(R_START(records[3]) == 509 && R_SIZE(records[3]) == 491, "entry 3: %d %d",
         R_START(records[3]), R_SIZE(records[3]));
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "no idle word");
   rbl_dba_model_free(m);
@@ -620,7 +664,8 @@ static void test_target_figures(void) {
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) == RBL_DBA_IDLE_SIZE, "idle reason");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_OVER_GRANT, 0) == 0, "credits bound it");
 
-  /* 64 fixed records fill the map, and entry 64 is cut in both passes */
+  /* 64 fixed records fill the map, and entry 64 is cut in each of the three
+     rounds and the fill pass, because a refused entry can still take words */
   for (entry = 1; entry < 64; entry++) {
     config_write(m, entry, cfg0(entry + 1, 0, 0, 0), cfg1(1, 0, 0, 0), 0, 0);
   }
@@ -629,7 +674,7 @@ static void test_target_figures(void) {
   read_map(m, records, &seq);
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 64) == RBL_DBA_BLOCKED_RECORDS,
         "blocked by records");
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 2) == 2, "cut in share and fill pass");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 2) == 4, "cut in every round and the fill");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) ==
             (RBL_DBA_IDLE_SIZE | RBL_DBA_IDLE_RECORDS),
         "idle reasons %d", rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0));
@@ -772,6 +817,7 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
 int main(void) {
   test_fixed_and_report();
   test_surplus();
+  test_capped_share();
   test_order_error();
   test_limits();
   test_onu_flags();
