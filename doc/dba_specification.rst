@@ -94,7 +94,7 @@ report (``NUM_ALLOC``)         valid, occupancy (24 bits), ``Gref``
 snapshot (``NUM_ALLOC x 8``)   valid, tag (8 bits), ``G``
 =============================  ==============================================
 
-Every RAM takes one access a cycle, and the cycles alternate between two
+Every table RAM takes one access a cycle, and the cycles alternate between two
 slots. The build owns slot A of every table it reads and slot B of every
 table it writes. The report unit and software take the slots that the build
 leaves. Software table commands run only while no build is running, so
@@ -242,8 +242,9 @@ entry cannot take is divided again by weight among the others.
 An entry can take words when it is eligible (Pass 1), its remaining demand
 and ``MC`` are above 0, and its record has room, that is
 ``16,383 - dbru_words(if due) - payload > 0``. The class keeps a list of such
-entries in visit order and the sum ``W'`` of their weights. For a class with
-weight sum ``W``:
+entries in visit order and the sum ``W'`` of their weights. The list is held
+in a RAM of the pass unit with its own read and write ports, so it takes no
+table slot. For a class with weight sum ``W``:
 
 1. Share. A serial divider gives
    ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` taken
