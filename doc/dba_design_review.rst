@@ -200,6 +200,18 @@ Findings
        frame start cycle has landed.
      - ``dba_enable_at_frame`` (a set and a clear a cycle before, in and
        after the frame start cycle)
+   * - D21
+     - Four saturated entries of one surplus class with weights 14, 1, 233
+       and 169 at 40,000 words a frame. The weight-233 share passed the
+       16,383-word record, and the fill pass gave the excess to the first
+       entry in visit order, so the weight-14 entry got 297 % more than its
+       share and the weight-169 entry 25 % less.
+     - high
+     - The first share round lists the entries that can still take words, up
+       to two more rounds share what is left by the listed weight, and the
+       fill pass visits only the list.
+     - ``dba_surplus_capped``, ``dba_surplus_saturation``, ``dba_soak`` (build
+       time)
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the
