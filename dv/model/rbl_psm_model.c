@@ -234,6 +234,19 @@ struct rbl_psm_model {
   hist_entry hist[FRAME_HIST];
   int hist_pos;
 
+  /* timebase fault from the sleep edges */
+  int edge_pending;
+  int edge_rst_n;
+  int link_up;
+  int link_edges;
+  int core_down;
+  int release_edges;
+  long long last_tick;
+  int wdog_fault;
+  int good_run;
+  int reset_fault;
+  long long fault_doubt_until;
+
   char msg[1024];
   int error;
 };
@@ -1329,6 +1342,116 @@ static int replay_open_choices(rbl_psm_model *m, const int *in, const int *in_pr
 }
 
 /* ---------------------------------------------------------------------- */
+/* Timebase fault */
+
+/* Nominal main cycles per sleep tick, for the wait on the anchor */
+#define TICK_CYCLES 18985
+
+static void fault_reset(rbl_psm_model *m) {
+  m->edge_pending = 0;
+  m->link_up = 0;
+  m->link_edges = 0;
+  m->core_down = 0;
+  m->release_edges = 0;
+  m->wdog_fault = 0;
+  m->good_run = 0;
+  m->reset_fault = 0;
+  m->fault_doubt_until = -1;
+}
+
+/*
+ * Watchdog and sleep reset of the step about to be taken, n being its index.
+ * An edge reported since the last step lies between main edges n - 1 and n.
+ * The moments the design takes from a synchronizer are held open for a few
+ * cycles around the nominal cycle, and the anchor after a sleep reset for
+ * the ticks its transfer may take.
+ */
+static int timebase_fault(rbl_psm_model *m, const int *in) {
+  long long n = m->in_count;
+  uint32_t wdog = rw_value(&m->cur, A_WDOG);
+  long long thresh = (long long)(wdog & 0xFFFFFFu);
+  int run = (int)(wdog >> 24);
+  int before = m->wdog_fault || m->reset_fault;
+  int after;
+
+  if (!in[RBL_IN_RST_N]) {
+    fault_reset(m);
+    return RBL_X0;
+  }
+
+  if (m->edge_pending) {
+    m->edge_pending = 0;
+    if (!m->edge_rst_n) {
+      if (m->link_up && !m->core_down) {
+        m->reset_fault = 1;
+        m->fault_doubt_until = n + 6;
+      }
+      m->core_down = 1;
+      m->release_edges = 0;
+    } else if (m->core_down) {
+      m->release_edges++;
+      if (!m->link_up) {
+        m->link_edges++;
+        if (m->link_edges >= 4) {
+          m->link_up = 1;
+          m->core_down = 0;
+          m->last_tick = n;
+        }
+      } else {
+        /* the first tick after the reset is never a good one */
+        if (m->wdog_fault && m->release_edges > 1 && n - m->last_tick <= thresh)
+          m->good_run++;
+        else
+          m->good_run = 0;
+        if (m->wdog_fault && m->good_run >= run) m->wdog_fault = 0;
+        m->last_tick = n;
+        if (m->release_edges >= 5 && m->cur.sync_r) {
+          m->core_down = 0;
+          m->reset_fault = 0;
+          m->fault_doubt_until = n + (m->release_edges == 5 ? 64 : 6 * TICK_CYCLES);
+        }
+      }
+    } else if (!m->link_up) {
+      m->link_edges++;
+      if (m->link_edges >= 4) {
+        m->link_up = 1;
+        m->last_tick = n;
+      }
+    } else {
+      if (m->wdog_fault) {
+        if (n - m->last_tick <= thresh)
+          m->good_run++;
+        else
+          m->good_run = 0;
+        if (m->good_run >= run) {
+          m->wdog_fault = 0;
+          m->fault_doubt_until = n + 8;
+        }
+      }
+      m->last_tick = n;
+    }
+  }
+
+  /* the cause starts WDOG.THRESH + 4 edges after the last tick edge */
+  if (m->link_up && !m->wdog_fault && n >= m->last_tick + 3 + thresh) {
+    m->wdog_fault = 1;
+    m->good_run = 0;
+    m->fault_doubt_until = n + 4;
+  }
+
+  after = m->wdog_fault || m->reset_fault;
+  if (!before && after) {
+    count_inc(&m->cur, RBL_CNT_OSC_FAULT);
+    irq_set(&m->cur, RBL_IRQ_OSC_FAULT);
+    m->cur.cnt_hi[RBL_CNT_EST_OUTLIER] = SAT32;
+    irq_maybe(&m->cur, RBL_IRQ_EST_REINIT);
+    m->cur.ratio_known = 0;
+  }
+  if (n <= m->fault_doubt_until) return RBL_XX;
+  return after ? RBL_X1 : RBL_X0;
+}
+
+/* ---------------------------------------------------------------------- */
 /* Public interface */
 
 void *rbl_psm_model_new(int num_classes, int num_domains, int domain_kinds) {
@@ -1348,6 +1471,7 @@ void *rbl_psm_model_new(int num_classes, int num_domains, int domain_kinds) {
   reset_state(&m->cur);
   m->cur.cycle = 0;
   m->reset_exit_cycle = -1;
+  fault_reset(m);
   return m;
 }
 
@@ -1360,10 +1484,17 @@ void rbl_psm_model_set_option(void *handle, int option, int value) {
 
 const char *rbl_psm_model_message(void *handle) { return ((rbl_psm_model *)handle)->msg; }
 
-int rbl_psm_model_step(void *handle, const int *in) {
+int rbl_psm_model_step(void *handle, const int *in_port) {
   rbl_psm_model *m = (rbl_psm_model *)handle;
   const int *in_prev = 0;
   const int *in_prev2 = 0;
+  int in[RBL_IN_WORDS];
+  int fault;
+
+  /* The testbench's fault hint stands where it knows more than the edges */
+  memcpy(in, in_port, sizeof in);
+  fault = timebase_fault(m, in);
+  if (hint(in, RBL_HINT_TB_FAULT) == RBL_X0) in[RBL_IN_HINTS] |= fault << (2 * RBL_HINT_TB_FAULT);
 
   if (m->in_count >= 1) in_prev = m->in_hist[(m->in_count - 1) % IN_HIST];
   if (m->in_count >= 2) in_prev2 = m->in_hist[(m->in_count - 2) % IN_HIST];
@@ -1610,6 +1741,12 @@ void rbl_psm_model_counter_unknown(void *handle, int index) {
 void rbl_psm_model_irq_unknown(void *handle, int bit) {
   mstate *s = &((rbl_psm_model *)handle)->cur;
   irq_maybe(s, bit);
+}
+
+void rbl_psm_model_sleep_edge(void *handle, int sleep_rst_n) {
+  rbl_psm_model *m = (rbl_psm_model *)handle;
+  m->edge_pending = 1;
+  m->edge_rst_n = sleep_rst_n;
 }
 
 void rbl_psm_model_ratio_unknown(void *handle) {

@@ -175,6 +175,13 @@ void rbl_psm_model_counter_unknown(void *handle, int index);
 void rbl_psm_model_irq_unknown(void *handle, int bit);
 void rbl_psm_model_ratio_unknown(void *handle);
 
+/*
+ * Rising edge of the sleep clock with the sleep reset it samples, reported
+ * between two steps. The model derives the timebase fault from these edges
+ * as the watchdog and the link do, unless the fault hint says otherwise.
+ */
+void rbl_psm_model_sleep_edge(void *handle, int sleep_rst_n);
+
 #ifdef __cplusplus
 }
 #endif

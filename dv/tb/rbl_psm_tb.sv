@@ -40,6 +40,7 @@ module rbl_psm_tb
   import "DPI-C" function void rbl_psm_model_counter_unknown(input chandle handle, input int index);
   import "DPI-C" function void rbl_psm_model_irq_unknown(input chandle handle, input int bit_index);
   import "DPI-C" function void rbl_psm_model_ratio_unknown(input chandle handle);
+  import "DPI-C" function void rbl_psm_model_sleep_edge(input chandle handle, input int sleep_rst_n);
 
   // Step input words, as in the model's header
   localparam int IN_RST_N = 0;
@@ -391,6 +392,10 @@ module rbl_psm_tb
     model = rbl_psm_model_new(NUM_CLASSES, NUM_DOMAINS, int'(DOMAIN_KIND));
     rbl_psm_model_set_option(model, 7, FRAC_WIDTH);
   end
+
+  // Sleep clock edges, from which the model takes the timebase fault of a
+  // stopped oscillator or a sleep reset
+  always @(posedge sleep_clk) if (model != null) rbl_psm_model_sleep_edge(model, int'(sleep_rst_n === 1'b1));
 
   // Occupancy words of the step. class_occ only changes by nonblocking
   // assignment, so these are written after a change and before the next edge.

@@ -230,7 +230,6 @@ task automatic test_wake_sleep();
         int latency;
         wait_pwr_settled(20_000);
         timebase_disturbed();
-        rbl_psm_model_count(model, CNT_OSC_FAULT, 1, 1);
         sleep_osc_stop_latency(ST_ASLEEP, "timebase_stop", latency);
         u_osc.restart();
       end
