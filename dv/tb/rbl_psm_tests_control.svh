@@ -1048,9 +1048,7 @@ task automatic test_reset_ports_sleep();
   finish_control_test();
 
   // Cyclic sleep after the resets: the core re-anchored and the timed wake
-  // comes. The engine model loses step around a relock, as the sleep tests
-  // note, so the states are checked here.
-  model_on = 1'b0;
+  // comes
   reg_write(ADDR_T_LISTEN, 32'd4);
   olt_allow(3'b111);
   reg_write(ADDR_CTRL, ctrl_value(1'b0, 1));
@@ -1137,8 +1135,7 @@ task automatic test_powerup_order(input release_order_e order);
   grant_drain();
   finish_control_test();
 
-  // cyclic sleep opens and wakes on its timer; the states are checked here
-  model_on = 1'b0;
+  // Cyclic sleep opens and wakes on its timer
   reg_write(ADDR_T_LOWPOWER, 32'd2);
   reg_write(ADDR_T_LISTEN, 32'd4);
   olt_allow(3'b111);

@@ -944,7 +944,6 @@ endtask
 task automatic meet_strobe_start(input int frames);
   max_cycles = 100_000_000;
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(frames));
-  model_on = 1'b0;
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'd4);
   reg_write(ADDR_IRQ_ENABLE, 32'hFF);

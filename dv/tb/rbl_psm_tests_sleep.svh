@@ -46,12 +46,6 @@ endtask
 // estimator's own lock settings, and sleep allowed for cyclic and watchful
 task automatic sleep_start(input int t_lowpower, input int t_listen = 4, input int t_sleep = 16,
                            input bit default_lock = 1'b0);
-  // The reference model counts one frame strobe where an early predicted
-  // frame start and the first real frame sync after a relock fall close
-  // together, and the design counts two, so listen ends a frame apart and the
-  // model loses step. These tests check the states they need themselves and
-  // leave the engine to the control tests.
-  model_on = 1'b0;
   start_up(.t_hold(0), .t_aware(1), .t_lowpower(t_lowpower));
   sleep_model_frames();
   reg_write(ADDR_T_LISTEN, 32'(t_listen));
