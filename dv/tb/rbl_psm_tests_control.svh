@@ -1542,6 +1542,48 @@ task automatic test_neg_replace_stalled();
 endtask
 
 // ---------------------------------------------------------------------------
+// First frame sync after power-up. Its strobe is the first the hold timer
+// counts, so with the reset T_HOLD of 8 the engine is in active-free one
+// cycle after the strobe of the eighth frame sync, two cycles after that sync.
+
+task automatic test_first_strobe();
+  longint first_sync;
+  longint expect_free;
+  longint seen;
+  logic [31:0] data;
+  first_sync = 20_000;
+  expect_free = first_sync + 7 * longint'(FRAME_CYCLES) + 2 + 1;
+
+  // Both resets, the sleep side released first
+  rst_n <= 1'b0;
+  sleep_rst_n = 1'b0;
+  repeat (2) @(posedge sleep_clk);
+  #1 sleep_rst_n = 1'b1;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+
+  // Frame start half a cycle before the edge that opens local time 20,000
+  @(posedge clk iff (rst_n === 1'b1 && local_time - LOCAL_TIME_START == 32'd100));
+  u_framer.frame0_ps = $realtime + (real'(first_sync - 101) - 0.5) * MAIN_PERIOD_PS;
+  @(posedge clk iff frame_sync === 1'b1);
+  check(local_time - LOCAL_TIME_START == 32'(first_sync) && rx_sync === 1'b1,
+        $sformatf("stimulus: first frame sync at local time %0d with sync %b", local_time - LOCAL_TIME_START,
+                  rx_sync));
+  check(state == ST_ACTIVE_HELD, $sformatf("%s at the first frame sync", state.name()));
+
+  wait_deadline = cyc + 10 * longint'(FRAME_CYCLES);
+  wait_what = "active-free after the hold timer";
+  do @(posedge clk); while (state !== ST_ACTIVE_FREE);
+  wait_deadline = 0;
+  seen = longint'(local_time - LOCAL_TIME_START);
+  metric("active_free_local_time", $sformatf("%0d", seen));
+  check(seen == expect_free, $sformatf("active-free from local time %0d, expected %0d (%0d frames late)", seen,
+                                       expect_free, (seen - expect_free) / FRAME_CYCLES));
+  reg_read(ADDR_T_HOLD, data);
+  check(data == 32'd8, $sformatf("T_HOLD %0d after reset", data));
+endtask
+
+// ---------------------------------------------------------------------------
 // Dispatcher
 
 task automatic run_control_test(input string name, output bit known);
@@ -1564,6 +1606,7 @@ task automatic run_control_test(input string name, output bit known);
     "ctl_powerup_main_first": test_powerup_order(MAIN_FIRST);
     "ctl_powerup_together": test_powerup_order(BOTH_TOGETHER);
     "ctl_soak": test_soak();
+    "ctl_first_strobe": test_first_strobe();
     "ctl_review_late_ack": test_review_late_ack();
     "ctl_review_aware_grant": test_review_aware_grant();
     "ctl_neg_os_lost": test_neg_os_lost();
