@@ -39,9 +39,13 @@ within half a frame after a flywheel strobe belongs to the frame of that
 strobe and gives no second strobe, and a flywheel strobe due within half a
 frame after a frame sync is dropped. Otherwise the frame
 timer flywheels on 77,760 cycles from the last frame start or from the last
-timebase snapshot. Every timer of the engine and of negotiation counts frame
-strobes. A timer started with the value N expires at the N-th frame strobe after
-it is started. N = 0 expires in the cycle after it is started.
+timebase snapshot. The main reset gives no strobe. The frame timer counts from
+the first cycle after the reset, and its first flywheel strobe comes 77,760
+cycles later. A frame sync that comes before that strobe always gives a strobe
+of its own, however soon after the reset it comes. Every timer of the engine
+and of negotiation counts frame strobes. A timer started with the value N
+expires at the N-th frame strobe after it is started. N = 0 expires in the
+cycle after it is started.
 
 Parameters
 ----------
@@ -193,7 +197,12 @@ A few rules fix the engine's behaviour cycle by cycle.
   started in. A strobe in the starting cycle does not count.
 * After reset the hold timer is started with ``T_HOLD`` in the first cycle. No
   frame strobe can fall in that cycle, because the frame timer leaves reset
-  with the engine, so the first strobe after reset counts.
+  with the engine, so the first strobe after reset counts. With the framer in
+  sync before the first flywheel strobe, the hold timer expires at the strobe
+  of the ``T_HOLD``-th frame sync after the reset, and the engine is in
+  active-free one cycle later. For example, with ``T_HOLD`` at 8 and frame
+  syncs at local times 20,000 + k x 77,760, the eighth sync comes at 564,320,
+  its strobe at 564,322, and active-free at 564,323.
 * The request to negotiation is a one-cycle pulse in the first cycle of the new
   aware or active-held state. No request is sent on the moves from doze to
   doze-aware, listen to sleep-aware, or watch-on to watch-aware.
@@ -566,9 +575,16 @@ The rules below fix the timebase to the cycle.
   arm plus 3, minus the ratio's integer part plus 1, minus the receive-path lock
   times, minus the drift guard rounded down plus 1. A negative result fires at
   once.
-* Firing. The core fires at the first tick where the ticks since the reference
-  tick times the ratio reach the early-wake point, never on the tick the arm
-  lands. Ticks already past the reference are caught up at two per tick.
+* Firing. The core fires at the sleep edge of tick R + n, where R is the
+  reference tick and n is the smallest count of ticks whose product with the
+  ratio is at least the early-wake point. The ratio is taken with all its
+  ``FRAC_WIDTH`` fraction bits, from the arm when it carries an anchor and
+  otherwise the one the core already holds. An arm lands on the sleep edge of
+  tick R + 4 to R + 6, and the core never fires on that edge, so a point
+  already reached there fires on the next tick. For example, with the ratio at
+  18,984.375, an early-wake point of 85,429 cycles (about 4.5 ticks) and an arm
+  landing at tick R + 4, the core fires at tick R + 5. The prediction catches
+  up the ticks past R at two per tick, and the firing does not wait for it.
 * Arm timing. The armed flag rises 3 to 4 ticks after the request. A request
   while the sleep domain is down ends the transfer at once with the flag low. A
   new request supersedes one in progress.
