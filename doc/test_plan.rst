@@ -23,7 +23,8 @@ Item                            Content
                                 frame syncs, receiver-off intervals with main-clock error
 ``rbl_psm_timebase_core_tb``    Timebase core alone at tick level, arm payloads computed
                                 from the drift model
-Engine and negotiation model    States, timers, wake ranking, requests, retries, supersede
+Engine and negotiation model    States, timers, wake ranking, requests, retries, supersede,
+                                the timebase fault from the sleep-clock edges
 Grant model                     Records, turn-on times, one outcome per record, reasons
 Drift and phase predictor       True ratio and frame phase in double precision, error bounds
 Sleep oscillator model          Offset, wander, stop and restart in true time (fs precision)
@@ -33,6 +34,18 @@ PMU and optics model            Per-domain lock times, the PMU contract, stuck a
 
 True time is simulation time. The main clock runs at 1,607.510288 ps and takes a
 settable error while the receiver is off.
+
+Every top-level test is compared with the model on every cycle from power-up
+to its end. No run of the lists turns it off (``+NOMODEL`` is a debugging
+switch). The testbench reports each
+sleep-clock edge with the sleep reset it samples, and the model derives the
+timebase fault from these edges by the watchdog and reset rules of the
+specification, so a stopped oscillator or a sleep reset needs no help from
+the test. While the receiver is out of sync the model takes the frame strobe
+in a window around true frame time. With the main clock more than 100 ppm
+off, as in the slowed middle of the long sleeps below and in
+``pair_snapshot_crossing``, that window no longer holds, and the model takes
+the strobe from ``o_pred_frame_start`` instead.
 
 The longer sleep tests run the middle of each receiver-off interval on a main
 clock slowed 256 times, from 8 sleep ticks after the entry to 24 ticks before
@@ -102,7 +115,11 @@ Control          Doze cycle end to end, wake latency in doze and in sleep, revok
                  accesses and byte strobes, main reset in mid-traffic with an access
                  in the first cycle after it, each domain's reset alone under
                  traffic on every port with an access at each port in the first
-                 cycle after it, the three release orders at power-up, a random
+                 cycle after it, the three release orders at power-up, the hold
+                 timer counting the strobe of the first frame sync after power-up
+                 (``ctl_first_strobe`` in three builds: first frame sync at local
+                 time 20,000, ``T_HOLD`` at its reset value of 8, active-free
+                 from local time 564,323), a random
                  soak against the model with gaps and backpressure on every port,
                  and the review cases of a late acknowledgment and of a grant
                  queued in the aware state
