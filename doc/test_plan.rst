@@ -117,9 +117,8 @@ Control          Doze cycle end to end, wake latency in doze and in sleep, revok
                  traffic on every port with an access at each port in the first
                  cycle after it, the three release orders at power-up, the hold
                  timer counting the strobe of the first frame sync after power-up
-                 (``ctl_first_strobe`` in three builds: first frame sync at local
-                 time 20,000, ``T_HOLD`` at its reset value of 8, active-free
-                 from local time 564,323), a random
+                 (``ctl_first_strobe`` in three builds, on the example of the
+                 specification's Engine details), a random
                  soak against the model with gaps and backpressure on every port,
                  and the review cases of a late acknowledgment and of a grant
                  queued in the aware state
