@@ -40,6 +40,7 @@ module rbl_psm_tb
   import "DPI-C" function void rbl_psm_model_counter_unknown(input chandle handle, input int index);
   import "DPI-C" function void rbl_psm_model_irq_unknown(input chandle handle, input int bit_index);
   import "DPI-C" function void rbl_psm_model_ratio_unknown(input chandle handle);
+  import "DPI-C" function void rbl_psm_model_sleep_edge(input chandle handle, input int sleep_rst_n);
 
   // Step input words, as in the model's header
   localparam int IN_RST_N = 0;
@@ -392,6 +393,10 @@ module rbl_psm_tb
     rbl_psm_model_set_option(model, 7, FRAC_WIDTH);
   end
 
+  // Sleep clock edges, from which the model takes the timebase fault of a
+  // stopped oscillator or a sleep reset
+  always @(posedge sleep_clk) if (model != null) rbl_psm_model_sleep_edge(model, int'(sleep_rst_n === 1'b1));
+
   // Occupancy words of the step. class_occ only changes by nonblocking
   // assignment, so these are written after a change and before the next edge.
   always @(class_occ) for (int c = 0; c < NUM_CLASSES; c++) in_words[IN_OCC+c] = int'(class_occ[c]);
@@ -455,6 +460,12 @@ module rbl_psm_tb
     in_words[IN_RX_SYNC] = int'(rx_sync);
     in_words[IN_FRAME_SYNC] = int'(frame_sync);
     in_words[IN_STROBE_OOS] = strobe_oos_next;
+    // The window holds for a main clock within the 100 ppm of a local
+    // reference. Further off, the flywheel strobes between snapshots fall far
+    // from true frame time, so the model takes the strobe from the predicted
+    // frame start, which follows it, and leaves it open without a prediction.
+    if (!rx_sync && !oos_wide && (main_ppm > 100.0 || main_ppm < -100.0))
+      in_words[IN_STROBE_OOS] = pred_valid !== 1'b1 ? 1 : pred_frame_start === 1'b1 ? 2 : 0;
     in_words[IN_PWR_REQ] = int'(pwr_req);
     in_words[IN_PWR_ACK] = int'(pwr_ack);
     in_words[IN_STATE] = int'(state);
