@@ -376,6 +376,57 @@ Findings
        turn-on window is formed a cycle ahead so that the gap window of a
        record in its check stage stays a single add.
      - ``grant_gap_cycle``, ``grant_gap_write``, ``grant_config_write``
+   * - C20
+     - A traffic wake 100 to 4,000 cycles into a cyclic sleep, right after the
+       reload of an earlier wake (N = 4 ticks since the last in-sync strobe).
+       The wake correction divided an interval error that is off by up to a
+       cycle and a half by N, so the ratio moved 13.2 ppm with the lock flag
+       still set, and the next 200 ms sleep would have ended about 1,660
+       cycles off.
+     - high
+     - The correction is made only over 32 ticks or more, where one cycle is
+       1.65 ppm. A shorter interval's reload leaves the ratio as it was.
+     - ``unit_estimator_short_wakes``, ``sleep_short_wakes``
+   * - C21
+     - Watchful sleep with lock times that put the early-wake point about 4.5
+       ticks after the arm's reference tick. The core counted the point down
+       only as fast as it caught up the owed ticks, two a tick, so it fired at
+       R + 6 instead of R + 5 and the receive path was requested about 19,000
+       cycles later than its lock times need.
+     - high
+     - The comparator adds the steps still owed times the ratio, so the core
+       fires at the first tick whose count since the reference reaches the
+       point.
+     - ``unit_timebase_core_catch_up``, ``sleep_early_point``
+   * - C22
+     - Power-up with the framer in sync and its first frame sync within half a
+       frame of the main reset. The frame timer left reset as if a flywheel
+       strobe had just been given, so that sync gave no strobe and every timer
+       started in the first frame ran a frame long.
+     - medium
+     - Until its first strobe after a main reset, the frame timer strobes on
+       every frame sync.
+     - ``ctl_first_strobe``, ``sleep_reset_main_short``
+   * - C23
+     - A grant whose start lies 0x80000000 or 0x80000001 cycles after its
+       acceptance was queued instead of missed, and the end of a record
+       0x7FFFFFFF ahead was forgotten at once, so later records queued behind
+       it for 2^31 cycles and were lost without a report.
+     - high
+     - The past check uses the acceptance time. Stored ends are aged from
+       their record's acceptance, a far flag makes an end 2^31 or more cycles
+       ahead count as after every start, and an end is forgotten when its age
+       passes 2^30.
+     - ``grant_far_start``
+   * - T5
+     - The sleep tests, two control tests and the meeting tests' frame strobe
+       start-up ran with the reference model switched off, so engine,
+       negotiation and sequencer behaviour around every receiver-off interval
+       went unchecked and C22 went unreported.
+     - medium
+     - The model stays on in every top-level test. It takes oscillator stops
+       and sleep-domain resets from the testbench.
+     - every ``sleep_*`` and ``wander_*`` test
 
 Every test named in the last column ran in ``make test`` on the released RTL
 and passes, and the proofs named there pass in ``make formal``. Tests named
