@@ -113,8 +113,8 @@ otherwise.
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
 | Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
 | Cover points of the test plan | 53 of 53 hit | `make coverage` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,982 cells, 7,668 registers, area 4,316.7 µm²; met with 170 ps to spare by the synthesis tool's layout estimate, +8.7 ps worst and 0 total negative slack before repair | `make synth` |
-| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 256.7 ps (WC) and 526.4 ps (BC), hold 54.7 ps (WC) and 5.6 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,846 cells, 5,798.0 µm² | `make pnr` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 33,047 cells, 7,704 registers, area 4,350.9 µm²; met with 161.3 ps to spare by the synthesis tool's layout estimate, −5.8 ps worst and −7.1 ps total negative slack before repair | `make synth` |
+| Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 249.0 ps (WC) and 536.8 ps (BC), hold 53.8 ps (WC) and 3.8 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,487 cells, 5,750.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 2 proved equivalent, 3 waived with their reasons (d1m11, whose proof did not finish on the current negotiation unit, d1m20 and d1m26) | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
@@ -248,7 +248,7 @@ in the team simulator unless the table says otherwise.
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset (a1m20) | `make mutants` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 24,597 cells, 6,609 registers, 13,010.3 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 176.5 ps to spare by the synthesis tool's layout estimate, −82.9 ps worst before repair, on the map buffer's RAM address | `make synth-dba` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,114 cells, 8,745 registers, 14,045.4 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 157.0 ps to spare by the synthesis tool's layout estimate, −104.3 ps worst and −521.3 ps total before repair, from the report sequence input to the report FIFO's RAM | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
 soon as a map has been read in the long tests, instead of every 77,760, to
