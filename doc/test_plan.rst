@@ -44,8 +44,10 @@ specification, so a stopped oscillator or a sleep reset needs no help from
 the test. While the receiver is out of sync the model takes the frame strobe
 in a window around true frame time. With the main clock more than 100 ppm
 off, as in the slowed middle of the long sleeps below and in
-``pair_snapshot_crossing``, that window no longer holds, and the model takes
-the strobe from ``o_pred_frame_start`` instead.
+``pair_snapshot_crossing``, that window no longer holds and the specification
+gives no cycle for the strobe. The window then stays open, so the model takes
+the design's strobe wherever it falls and checks only that strobes are at least
+half a frame apart and what follows from them.
 
 The longer sleep tests run the middle of each receiver-off interval on a main
 clock slowed 256 times, from 8 sleep ticks after the entry to 24 ticks before

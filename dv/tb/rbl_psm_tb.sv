@@ -462,10 +462,11 @@ module rbl_psm_tb
     in_words[IN_STROBE_OOS] = strobe_oos_next;
     // The window holds for a main clock within the 100 ppm of a local
     // reference. Further off, the flywheel strobes between snapshots fall far
-    // from true frame time, so the model takes the strobe from the predicted
-    // frame start, which follows it, and leaves it open without a prediction.
+    // from true frame time and the specification gives no cycle for them, so
+    // the window stays open and the model checks only their spacing and what
+    // follows from them.
     if (!rx_sync && !oos_wide && (main_ppm > 100.0 || main_ppm < -100.0))
-      in_words[IN_STROBE_OOS] = pred_valid !== 1'b1 ? 1 : pred_frame_start === 1'b1 ? 2 : 0;
+      in_words[IN_STROBE_OOS] = 1;
     in_words[IN_PWR_REQ] = int'(pwr_req);
     in_words[IN_PWR_ACK] = int'(pwr_ack);
     in_words[IN_STATE] = int'(state);
