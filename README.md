@@ -193,7 +193,8 @@ and the power state of every ONU. It runs on one 622.08 MHz clock.
 - The whole map of every frame from fixed, assured and surplus contracts:
   fixed words every service interval, assured words up to demand and credit,
   and five surplus classes in strict priority, each divided by weight through
-  a serial divider with a share pass, a carried remainder and a fill pass.
+  a serial divider in up to three share rounds, so that what an entry cannot
+  take goes to the others by weight, with a carried remainder and a fill pass.
 - Demand accounting on 24-bit grant counters with per-map snapshots, a report
   window of 2 to 7 maps, stale-report checks and a report FIFO of
   `2 * MAP_RECORDS + 64` that takes one report a cycle.
@@ -238,12 +239,12 @@ in the team simulator unless the table says otherwise.
 
 | Target | Measured | Make target, test |
 |---|---|---|
-| Every map holds exactly the reference model's beats | every beat of every map checked in 125 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
+| Every map holds exactly the reference model's beats | every beat of every map checked in 128 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
 | Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
 | Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
-| Surplus shares within 5 % of weight over 256 maps | worst 0.07 % (minimum), 4.69 % (default), 3.88 % (maximum) | `make test`, `dba_surplus_saturation` |
+| Surplus shares within 5 % of weight over 256 maps | worst 0.09 % (minimum), 0.37 % (default), 3.14 % (maximum) under saturation; 0.04 % in every build for a class whose two heaviest shares pass the 14-bit record size | `make test`, `dba_surplus_saturation`, `dba_surplus_capped` |
 | No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds | `make test`, `dba_surplus_saturation` |
-| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,470 of 2,050 (minimum), 6,354 of 6,658 (default), 16,565 of 25,090 (maximum), each bound with two cycles added for the one report still waiting at a frame start, as the specification allows | `make test`, `dba_soak` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,183 of 2,050 (minimum), 4,060 of 6,658 (default), 14,874 of 25,090 (maximum) in `dba_soak`, and 1,220 of 2,048 and 15,024 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
@@ -258,7 +259,7 @@ keep the runs short.
 
 | Item | Status |
 |---|---|
-| Build time close to its bound | The default build's worst build, 6,354 cycles in `dba_soak`, is at 95 % of its bound. The surplus pipeline drains cost about 17 cycles a pass. |
-| Surplus share near its limit | The default build's worst share error is 4.69 % against 5 %, for a weight-1 entry that takes fill-pass leftovers in table order. The model gives the same maps, so it comes from the specified algorithm. Another weight set could cross 5 %. |
+| Longest build not measured at the top level | The longest surplus comes with a full record count, which keeps every entry listed through all three share rounds and the fill pass. The pass unit's bench measures 1,620 cycles for pass 1 and the surplus in the minimum build, and the whole build is estimated at about 1,780 of its 2,048 cycles. No top-level test reaches that case. |
+| Surplus share with many capped entries | Three share rounds divide what capped entries leave by weight, and the fill pass gives what is still left to the listed entries in list order. A class in which a fourth entry would also pass its record size after the third round leaves that excess to the fill pass, so such a weight set could still cross 5 %. The worst measured share error is 3.14 % (maximum build, `dba_surplus_saturation`). |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
