@@ -155,6 +155,8 @@ them without failing.
 | Item | Status |
 |---|---|
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
+| Snapshot crossing at a 30 % slow main clock | `pair_snapshot_crossing` fails against the reference model in its 30 % slow round. The first frame sync after the wake comes 37,649 main cycles (0.69 of a frame in true time) after the last predicted frame start, the design strobes on it, and the model, which counts the half frame in main cycles, does not. The specification gives the relock rule only for a main clock within 100 ppm, so neither side is shown wrong. |
+| Ratio with only short receiver-off intervals | The wake correction is made only over 32 ticks or more. Where every receiver-off interval is shorter and ends at its first in-sync strobe, with no ordinary update between, the ratio is never updated, so under 1 ppm/s of wander it drifts until an ordinary update or a longer interval comes. Found by reasoning; no test reaches it. |
 | Figures not rerun | Coverage was not run again in full after the estimator, negotiation and grant scheduler changes, so its figures are those of the release 1.0 RTL. |
 | CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. It is not met. Measured on clean clones of main with the steps of `.ci/run`, on an eight-core machine split in two: held to cores 0 and 1 with two jobs (the tree before the allocation engine's enable fix and before nine tests turned the reference model on, which changes no run's length), lint took 16 s, the design check 1 s and `make test` 2,771 s (5,470 CPU-seconds), and `make coverage` had used 28 minutes and finished 21 of its runs when the measurement had to stop, so the whole run takes well over 75 minutes. On the other six cores at the same time, this main took 13 s, 1 s and 1,168 s (5,576 CPU-seconds) for the same three steps, and its coverage step was still running. The last CI run on eight otherwise idle cores, on the previous main, took 2,553 s from lint to the proofs. Since then the open simulator's builds use link-time optimization (a 200 ms sleep run from 314 s to 207 s on an idle machine, compile from 191 to 224 CPU-seconds for a build of 6.4 MB of C++, where the old testbench's build was 48.3 MB and 1,810 CPU-seconds), the bench does less work per cycle with the same checks (that run a further 29 % shorter in the open simulator, no change measurable in the team simulator), the cover points are sampled only at edges where one can hold, and every long receiver-off interval runs its middle on a main clock slowed 256 times, which about halves the longest runs in both simulators. What remains is mostly the team simulator's `make test`, about 5,300 CPU-seconds, much of it the 128 in-sync settle frames of the 200 ms sleeps, and the open simulator's coverage list, which still spends about an eighth of its time in the assertion-control calls of the RTL's assertions. |
 
