@@ -116,7 +116,7 @@ otherwise.
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 33,047 cells, 7,704 registers, area 4,350.9 µm²; met with 161.3 ps to spare by the synthesis tool's layout estimate, −5.8 ps worst and −7.1 ps total negative slack before repair | `make synth` |
 | Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 249.0 ps (WC) and 536.8 ps (BC), hold 53.8 ps (WC) and 3.8 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,487 cells, 5,750.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
-| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 2 proved equivalent, 3 waived with their reasons (d1m11, whose proof did not finish on the current negotiation unit, d1m20 and d1m26) | `make mutants` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 4 proved equivalent (d1m11, d1m15, d1m20, d1m21), 1 waived with its reason (d1m26, visible only to a master that breaks the APB protocol) | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
 The coverage rows were measured on the release 1.0 RTL. The estimator start,
