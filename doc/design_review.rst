@@ -436,3 +436,7 @@ Rows C15 to C18 and T4 came after the release. Their tests ran in
 ``grant_gap_cycle``, and the ``handover`` proof passes in ``make formal``.
 After that fix, every grant, pair and ctl test of the four builds ran in
 ``make test`` and passes, ``grant_gap_cycle`` included, and so do the proofs.
+Rows C20 to C23 and T5 came after that. Each new test named there fails on the
+RTL before its fix and passes after it, and the whole of ``make test`` ran on
+the repaired RTL with the model on in every top-level test. Every test named in
+those rows passes.
