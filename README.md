@@ -111,18 +111,13 @@ otherwise.
 | The same in watchful sleep, eight 200 ms intervals with wander | 88.5 cycles worst over the eight wakes | `make test`, `sleep_watchful_wander` |
 | The same for the first 200 ms sleep after a reset | −16.2 (+150 ppm), −11.2 (−150 ppm), +19.2 (+20 ppm), −16.0 (−20 ppm), −22.3 cycles (+3 ppm) | `make test`, `sleep_after_reset_pos150`, `_neg150`, `_pos20`, `_neg20`, `_pos3` |
 | The same across the local-time wrap | −1.0 cycles at the wake of a cyclic sleep whose receiver-off interval spans the wrap | `make test`, `sleep_time_wrap` (wrap build) |
-| Line and branch coverage of the RTL, 90 % each | 98.4 % of lines (784 of 797) and 97.4 % of branches (604 of 620), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.3 % of its branches | `make coverage` |
+| Line and branch coverage of the RTL, 90 % each | 98.7 % of lines (804 of 815) and 97.9 % of branches (611 of 624), over every run of the list in the three builds, the wrap build and the unit benches; the lowest file is the timebase core at 92.9 % of its branches | `make coverage` |
 | Cover points of the test plan | 53 of 53 hit | `make coverage` |
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 33,047 cells, 7,704 registers, area 4,350.9 µm²; met with 161.3 ps to spare by the synthesis tool's layout estimate, −5.8 ps worst and −7.1 ps total negative slack before repair | `make synth` |
 | Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 249.0 ps (WC) and 536.8 ps (BC), hold 53.8 ps (WC) and 3.8 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,487 cells, 5,750.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 4 proved equivalent (d1m11, d1m15, d1m20, d1m21), 1 waived with its reason (d1m26, visible only to a master that breaks the APB protocol) | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
-
-The coverage rows were measured on the release 1.0 RTL. The estimator start,
-the negotiation hand-over and the grant scheduler's GAP path have changed
-since, and coverage has not been run again in full on the current RTL; the
-other rows were.
 
 The top-level sleep tests run the middle of each long receiver-off interval on
 a main clock slowed 256 times, from 8 sleep ticks after the entry to 24 before
@@ -157,8 +152,7 @@ them without failing.
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Snapshot crossing at a 30 % slow main clock | `pair_snapshot_crossing` fails against the reference model in its 30 % slow round. The first frame sync after the wake comes 37,649 main cycles (0.69 of a frame in true time) after the last predicted frame start, the design strobes on it, and the model, which counts the half frame in main cycles, does not. The specification gives the relock rule only for a main clock within 100 ppm, so neither side is shown wrong. |
 | Ratio with only short receiver-off intervals | The wake correction is made only over 32 ticks or more. Where every receiver-off interval is shorter and ends at its first in-sync strobe, with no ordinary update between, the ratio is never updated, so under 1 ppm/s of wander it drifts until an ordinary update or a longer interval comes. Found by reasoning; no test reaches it. |
-| Figures not rerun | Coverage was not run again in full after the estimator, negotiation and grant scheduler changes, so its figures are those of the release 1.0 RTL. |
-| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. It is not met. Measured on clean clones of main with the steps of `.ci/run`, on an eight-core machine split in two: held to cores 0 and 1 with two jobs (the tree before the allocation engine's enable fix and before nine tests turned the reference model on, which changes no run's length), lint took 16 s, the design check 1 s and `make test` 2,771 s (5,470 CPU-seconds), and `make coverage` had used 28 minutes and finished 21 of its runs when the measurement had to stop, so the whole run takes well over 75 minutes. On the other six cores at the same time, this main took 13 s, 1 s and 1,168 s (5,576 CPU-seconds) for the same three steps, and its coverage step was still running. The last CI run on eight otherwise idle cores, on the previous main, took 2,553 s from lint to the proofs. Since then the open simulator's builds use link-time optimization (a 200 ms sleep run from 314 s to 207 s on an idle machine, compile from 191 to 224 CPU-seconds for a build of 6.4 MB of C++, where the old testbench's build was 48.3 MB and 1,810 CPU-seconds), the bench does less work per cycle with the same checks (that run a further 29 % shorter in the open simulator, no change measurable in the team simulator), the cover points are sampled only at edges where one can hold, and every long receiver-off interval runs its middle on a main clock slowed 256 times, which about halves the longest runs in both simulators. What remains is mostly the team simulator's `make test`, about 5,300 CPU-seconds, much of it the 128 in-sync settle frames of the 200 ms sleeps, and the open simulator's coverage list, which still spends about an eighth of its time in the assertion-control calls of the RTL's assertions. |
+| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. It is not met. `.ci/run` on a clean clone of this main, on eight otherwise idle cores and with an empty HOME, took 35 minutes 11 seconds and 244 CPU-minutes: lint 10 s, design check under 1 s, `make test` 977 s, `make coverage` 888 s, proofs 59 s and mutants 169 s. It was not run held to two cores this time. The CPU time alone puts such a run at about two hours. Most of it is the team simulator's `make test` (about 6,700 CPU-seconds) and the open simulator's coverage list (about 6,900), both dominated by the long sleep runs. |
 
 ## Rubellite-DBA
 
