@@ -234,43 +234,48 @@ Surplus
 ~~~~~~~
 
 The classes take their turn in strict priority: non-assured, then best effort
-0 to 3. A class whose weight sum is 0 takes no pass. A class runs up to three
-share rounds and a fill pass. The first round visits the whole table and each
-later round and the fill pass visit only the class's entries that could still
-take words at the end of the previous round, so the capacity that a capped
-entry cannot take is divided again by weight among the others.
+0 to 3. A class whose weight sum is 0 takes no pass. A class runs share rounds
+and then a fill pass. Each round divides the capacity left by the weight of
+the entries that can still take it, so what a capped entry cannot take is
+divided again by weight among the others. The second and third rounds run
+whenever capacity and listed entries remain, and a later round runs only after
+a round that filled a record, so the rounds go on until no share passes its
+record.
 
 An entry can take words when it is eligible (Pass 1), its remaining demand
 and ``MC`` are above 0, and its record has room, that is
 ``16,383 - dbru_words(if due) - payload > 0``. The class keeps a list of such
 entries in visit order and the sum ``W'`` of their weights. The list is held
 in a RAM of the pass unit with its own read and write ports, so it takes no
-table slot. For a class with weight sum ``W``:
+table slot. Pass 1 also links the eligible entries of each class in table
+order in a second RAM of the pass unit, so the first round reads only the
+entries of its class. For a class with weight sum ``W``:
 
 1. Share. A serial divider gives
    ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` taken
    when the class begins and the reserve of the class from pass 1. The
    reserve keeps the shares from spending the overhead that the class's new
    bursts will cost, so the last entries visited are not starved.
-2. First share round. The entries are visited in table order starting at
-   entry ``m mod NUM_ALLOC`` and wrapping round. For an eligible entry of the
-   class, ``q = weight * share + rem``, the entry wants ``floor(q / 2^16)``
-   words and keeps ``rem = q mod 2^16``. The remainder is updated at every
-   visit of an eligible entry, also when its grant is 0 or refused. After its
-   grant each eligible entry of the class that can still take words is
-   appended to the list and its weight is added to ``W'``.
-3. Second and third share rounds. A round runs when ``free > 0`` and the list
-   is not empty after the previous round, and it starts from an empty list
-   and ``W' = 0``. The divider gives ``share = floor(free * 2^16 / W')`` with
-   ``W'`` and ``free`` as the previous round left them (no reserve). The
-   entries of the previous round's list are visited in list order with the
-   arithmetic of step 2, ``rem`` included, and each one that can still take
-   words after its grant is appended to the new list. When the second round
-   does not run, neither does the third.
+2. First share round. The eligible entries of the class are visited in table
+   order, starting at the first one at or after entry ``m mod NUM_ALLOC`` and
+   wrapping round. Each one computes ``q = weight * share + rem``, wants
+   ``floor(q / 2^16)`` words and keeps ``rem = q mod 2^16``. The remainder is
+   updated at every visit, also when the grant is 0 or refused. After its
+   grant each entry that can still take words is appended to the list and its
+   weight is added to ``W'``.
+3. Later share rounds. The second and the third round run when ``free > 0``
+   and the list is not empty after the previous round. A fourth or later round
+   runs under the same condition only when the previous round filled a
+   record, that is, granted an entry its whole ``lim`` because its want was
+   above ``lim``. Each round starts from an empty list and ``W' = 0``. The
+   divider gives ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free``
+   as the previous round left them (no reserve). The entries of the previous
+   round's list are visited in list order with the arithmetic of step 2,
+   ``rem`` included, and each one that can still take words after its grant
+   is appended to the new list.
 4. Fill pass, when ``free > 0`` and the list is not empty after the last
-   share round that ran. The entries of the list are visited in list order.
-   Each wants its remaining demand, ``rem`` is unchanged, and the list is not
-   rebuilt.
+   share round. The entries of the list are visited in list order. Each wants
+   its remaining demand, ``rem`` is unchanged, and the list is not rebuilt.
 
 In every round and in the fill pass an entry's grant is
 ``g = min(want, demand, MC, free - fixed cost, lim)`` with
@@ -281,18 +286,25 @@ record needs a free record (otherwise ``CNT_RECORD_CUT`` counts and nothing is
 granted; the count is made once a visit and only when ``g`` would be above
 0) and a fixed cost of at most ``free``. When ``g > 0`` the grant is made: the
 payload, ``free``, ``MC`` and the demand are updated as in pass 1, and a new
-record is counted. Only eligible entries are visited in the first round. An
-entry that drops out of the list stays out for the rest of the map, because
-its demand, ``MC`` and room only shrink, and the fill pass would grant it
-nothing.
+record is counted. An entry that drops out of the list stays out for the rest
+of the map, because its demand, ``MC`` and room only shrink, and the fill pass
+would grant it nothing. An entry refused for want of a record or of capacity
+for its burst overhead stays listed, and it fills no record.
 
-For example, take four entries of one class with weights 14, 1, 233 and 169,
-all saturated, and about 40,000 words for the class. The first round wants
-about 22,300 words for the weight-233 entry, which its record holds to
-16,383. The second round divides the 5,970 or so words left by 184 and fills
-the weight-169 record. The third round divides what is left by 15, so the
-weight-14 and weight-1 entries end up with about 6,750 and 480 words. The
-fill pass takes the few words that rounding leaves, if any.
+A filled record holds 16,383 words and a frame at most 65,535, so at most four
+records of a map are filled. Each round after a third one follows a round
+that filled one, so a build runs at most four such rounds in all its classes
+together, and a class runs at most seven rounds.
+
+For example, take five entries of one class on their own ONUs with weights
+255, 60, 14, 3 and 1, all saturated, ``FRAME_WORDS`` 65,535 and a 64-word
+overhead for each ONU, so the class divides 65,215 words. The first round
+wants about 49,940 words for the weight-255 entry and fills its record. The
+second round divides the 33,559 words left by 78 and fills the weight-60
+record, and the third divides 21,180 by 18 and fills the weight-14 record.
+Because the third round filled a record, a fourth runs. It divides the 8,856
+words left by 4, and the weight-3 and weight-1 entries end with 12,050 and
+4,016 words, 3 to 1. No word is left for the fill pass.
 
 Layout
 ~~~~~~
