@@ -238,9 +238,9 @@ The classes take their turn in strict priority: non-assured, then best effort
 and then a fill pass. Each round divides the capacity left by the weight of
 the entries that can still take it, so what a capped entry cannot take is
 divided again by weight among the others. The second and third rounds run
-whenever capacity and listed entries remain, and a later round runs only after
-a round that filled a record, so the rounds go on until no share passes its
-record.
+whenever capacity and listed entries remain. A later round runs only after a
+round that capped an entry, and a build runs at most four rounds after a third
+in all its classes together, which bounds the build time.
 
 An entry can take words when it is eligible (Pass 1), its remaining demand
 and ``MC`` are above 0, and its record has room, that is
@@ -248,8 +248,10 @@ and ``MC`` are above 0, and its record has room, that is
 entries in visit order and the sum ``W'`` of their weights. The list is held
 in a RAM of the pass unit with its own read and write ports, so it takes no
 table slot. Pass 1 also links the eligible entries of each class in table
-order in a second RAM of the pass unit, so the first round reads only the
-entries of its class. For a class with weight sum ``W``:
+order in a second RAM of the pass unit, and keeps for each class its first and
+last linked entry, their count and the first one at or after entry
+``m mod NUM_ALLOC``, so the first round reads only the entries of its class.
+For a class with weight sum ``W``:
 
 1. Share. A serial divider gives
    ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` taken
@@ -257,19 +259,23 @@ entries of its class. For a class with weight sum ``W``:
    reserve keeps the shares from spending the overhead that the class's new
    bursts will cost, so the last entries visited are not starved.
 2. First share round. The eligible entries of the class are visited in table
-   order, starting at the first one at or after entry ``m mod NUM_ALLOC`` and
-   wrapping round. Each one computes ``q = weight * share + rem``, wants
-   ``floor(q / 2^16)`` words and keeps ``rem = q mod 2^16``. The remainder is
+   order, starting at the first one at or after entry ``m mod NUM_ALLOC`` (at
+   the first of the class when there is none) and wrapping round. Each one
+   computes ``q = weight * share + rem``, wants ``floor(q / 2^16)`` words and
+   keeps ``rem = q mod 2^16``. The remainder is
    updated at every visit, also when the grant is 0 or refused. After its
    grant each entry that can still take words is appended to the list and its
    weight is added to ``W'``.
 3. Later share rounds. The second and the third round run when ``free > 0``
    and the list is not empty after the previous round. A fourth or later round
-   runs under the same condition only when the previous round filled a
-   record, that is, granted an entry its whole ``lim`` because its want was
-   above ``lim``. Each round starts from an empty list and ``W' = 0``. The
-   divider gives ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free``
-   as the previous round left them (no reserve). The entries of the previous
+   runs under the same condition only when the previous round capped an entry
+   and fewer than four rounds after a third have run in this build, in any
+   class. An entry is capped when it is granted words and its grant is below
+   its want, because its demand, ``MC`` or ``lim`` is below it (a grant held
+   by ``free`` leaves no capacity for another round). Each round starts from an
+   empty list and ``W' = 0``. The divider gives
+   ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free`` as the previous
+   round left them (no reserve). The entries of the previous
    round's list are visited in list order with the arithmetic of step 2,
    ``rem`` included, and each one that can still take words after its grant
    is appended to the new list.
@@ -291,10 +297,14 @@ of the map, because its demand, ``MC`` and room only shrink, and the fill pass
 would grant it nothing. An entry refused for want of a record or of capacity
 for its burst overhead stays listed, and it fills no record.
 
-A filled record holds 16,383 words and a frame at most 65,535, so at most four
-records of a map are filled. Each round after a third one follows a round
-that filled one, so a build runs at most four such rounds in all its classes
-together, and a class runs at most seven rounds.
+A record is filled when an entry's want is above its ``lim`` and it is granted
+the whole ``lim``. A filled record holds 16,383 words and a frame at most
+65,535, so at most four records of a map are filled. When only the record size
+caps the shares, as under saturation, each round after a third follows a round
+that filled a record, and the four rounds after a third that a build may run
+are always enough. A build in which demand or credit caps entries in more
+than four rounds after a third leaves what the last of them could not take to
+the fill pass. A class runs at most seven rounds.
 
 For example, take five entries of one class on their own ONUs with weights
 255, 60, 14, 3 and 1, all saturated, ``FRAME_WORDS`` 65,535 and a 64-word
@@ -302,7 +312,7 @@ overhead for each ONU, so the class divides 65,215 words. The first round
 wants about 49,940 words for the weight-255 entry and fills its record. The
 second round divides the 33,559 words left by 78 and fills the weight-60
 record, and the third divides 21,180 by 18 and fills the weight-14 record.
-Because the third round filled a record, a fourth runs. It divides the 8,856
+Because the third round capped an entry, a fourth runs. It divides the 8,856
 words left by 4, and the weight-3 and weight-1 entries end with 12,050 and
 4,016 words, 3 to 1. No word is left for the fill pass.
 
