@@ -16,6 +16,7 @@ rbl_dba_divider.sv
 rbl_dba_pass_prep.sv
 rbl_dba_pass_sums.sv
 rbl_dba_pass_update.sv
+rbl_dba_pass_chain.sv
 rbl_dba_pass.sv
 rbl_dba_directed.sv
 rbl_dba_layout.sv
