@@ -1,12 +1,11 @@
 // Pass 1 and the surplus passes of a build. One entry is read every two
 // cycles in slot A and flows through the prep stages to a two-cycle decision,
 // where the running capacity, record count and per-ONU flags are read and
-// updated, so each entry sees every earlier entry's grant in visit order.
-// The state is written back in slot B. Before each surplus class a serial
-// divider forms its share from the capacity left less the class's burst
-// reserve. The first share round of a class visits the whole table and lists
-// the entries that can still take words; up to two more rounds and the fill
-// pass then visit only that list, each round dividing what is left again.
+// updated, so each entry sees every earlier entry's grant in visit order, and
+// the state is written back in slot B. For each surplus class a serial divider
+// forms the share, the first round follows the chain of eligible entries that
+// pass 1 linked, and up to two more rounds and the fill pass visit the list of
+// entries that could still take words.
 module rbl_dba_pass
   import rbl_dba_pkg::*;
 #(
@@ -91,13 +90,13 @@ module rbl_dba_pass
   phase_e                       phase_r;
   logic           [CLASS_W-1:0] class_r;
   surplus_class_e               class_code;
-  logic           [ALLOC_W-1:0] first_entry_r;
   logic           [ALLOC_W-1:0] issue_count_r;
   logic           [SHARE_W-1:0] share_r;
   logic           [ FREE_W-1:0] free_r;
   logic           [COUNT_W-1:0] records_r;
   logic           [        1:0] round_r;
   logic                         list_pass_r;
+  logic                         chain_pass_r;
   logic           [  ALLOC_W:0] list_count_r;
   logic           [ WSUM_W-1:0] list_weight_r;
   logic           [ALLOC_W-1:0] list_last_r;
@@ -116,11 +115,15 @@ module rbl_dba_pass
   logic               pass_begin;
   logic [ALLOC_W-1:0] list_rd_addr;
   logic [ALLOC_W-1:0] list_entry;
+  logic [ALLOC_W-1:0] chain_entry;
+  logic [ALLOC_W-1:0] chain_last;
 
+  // Pass 1 issues the table in order, the first share round the class's chain
   assign running = phase_r == PHASE_PASS1 || phase_r == PHASE_SHARE || phase_r == PHASE_FILL;
   assign issue = running && !i_slot;
-  assign issue_last = issue_count_r == (list_pass_r ? list_last_r : LAST_ENTRY);
-  assign issue_entry = list_pass_r ? list_entry : first_entry_r + issue_count_r;
+  assign issue_last = issue_count_r == (list_pass_r ? list_last_r :
+      chain_pass_r ? chain_last : LAST_ENTRY);
+  assign issue_entry = list_pass_r ? list_entry : chain_pass_r ? chain_entry : issue_count_r;
 
   // The list is read one cycle ahead of the issue, at the count the issue
   // will use, so a pass can start in either slot.
@@ -463,6 +466,7 @@ module rbl_dba_pass
   logic           [  ONU_IDX_W-1:0]                tally_lookup_onu;
   logic                                            tally_valid;
   logic                                            tally_eligible;
+  logic           [    ALLOC_W-1:0]                tally_index;
   surplus_class_e                                  tally_class;
   logic           [   WEIGHT_W-1:0]                tally_weight;
   logic           [  ONU_IDX_W-1:0]                tally_onu;
@@ -503,6 +507,7 @@ module rbl_dba_pass
       .o_tally_lookup_onu  (tally_lookup_onu),
       .o_tally_valid       (tally_valid),
       .o_tally_eligible    (tally_eligible),
+      .o_tally_index       (tally_index),
       .o_tally_class       (tally_class),
       .o_tally_weight      (tally_weight),
       .o_tally_onu         (tally_onu),
@@ -530,6 +535,29 @@ module rbl_dba_pass
       .i_onu_record  (tally_onu_record),
       .o_weight_sum  (weight_sum),
       .o_reserve     (reserve)
+  );
+
+  // ------------------------------------------------------------------------
+  // Eligible entries of each class in table order, for the first share round
+
+  logic chain_linked;
+
+  rbl_dba_pass_chain #(
+      .NUM_ALLOC(NUM_ALLOC)
+  ) u_chain (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_build_start),
+      .i_rotation  (i_rotation),
+      .i_link      (tally_valid && tally_eligible),
+      .i_link_class(tally_class),
+      .i_link_index(tally_index),
+      .i_load      (phase_r == PHASE_CLASS),
+      .i_class     (class_r),
+      .i_step      (issue && chain_pass_r),
+      .o_entry     (chain_entry),
+      .o_last_count(chain_last),
+      .o_linked    (chain_linked)
   );
 
   // ------------------------------------------------------------------------
@@ -662,7 +690,7 @@ module rbl_dba_pass
       class_r        <= '0;
       round_r        <= '0;
       list_pass_r    <= 1'b0;
-      first_entry_r  <= '0;
+      chain_pass_r   <= 1'b0;
       issue_count_r  <= '0;
       pass1_done_r   <= 1'b0;
       surplus_done_r <= 1'b0;
@@ -678,9 +706,8 @@ module rbl_dba_pass
       case (phase_r)
         PHASE_IDLE: begin
           if (i_pass1_start) begin
-            phase_r       <= PHASE_PASS1;
-            first_entry_r <= '0;
-            list_pass_r   <= 1'b0;
+            phase_r     <= PHASE_PASS1;
+            list_pass_r <= 1'b0;
           end
         end
         PHASE_PASS1: begin
@@ -712,14 +739,15 @@ module rbl_dba_pass
         end
         PHASE_DIVIDE: begin
           if (divide_done) begin
-            phase_r       <= PHASE_SHARE;
-            first_entry_r <= i_rotation;
-            list_pass_r   <= round_r != '0;
+            phase_r      <= PHASE_SHARE;
+            list_pass_r  <= round_r != '0;
+            chain_pass_r <= round_r == '0;
           end
         end
         PHASE_SHARE: begin
           if (issue && issue_last) begin
-            phase_r <= PHASE_SHARE_DRAIN;
+            phase_r      <= PHASE_SHARE_DRAIN;
+            chain_pass_r <= 1'b0;
           end
         end
         PHASE_SHARE_DRAIN: begin
@@ -884,6 +912,14 @@ module rbl_dba_pass
 
   a_round_bound :
   assert property (round_r <= LAST_ROUND);
+
+  // The chains hold exactly the entries that the class sums weigh, and every
+  // entry a surplus pass visits is eligible
+  a_chain_weight :
+  assert property (phase_r == PHASE_CLASS |-> chain_linked == class_taken);
+
+  a_surplus_eligible :
+  assert property (d1_valid && !d1_pass1 |-> d1_eligible);
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 // state and writes it in slot B, three cycles after the decision. Pass 1
 // splits the grant into its fixed and assured parts for the credits and the
 // demand; a surplus grant adds to the payload. In the write cycle a pass 1
-// entry is also handed to the class sums and reserves.
+// entry is also handed to the class sums, reserves and chains.
 module rbl_dba_pass_update
   import rbl_dba_pkg::*;
 #(
@@ -42,16 +42,17 @@ module rbl_dba_pass_update
     output state_t                         o_state_wr_data,
     output logic                           o_state_wr_clear_new,
 
-    // Pass 1 entry for the class sums, its ONU one cycle ahead
-    output logic           [$clog2(NUM_ONU)-1:0] o_tally_lookup_onu,
-    output logic                                 o_tally_valid,
-    output logic                                 o_tally_eligible,
-    output surplus_class_e                       o_tally_class,
-    output logic           [       WEIGHT_W-1:0] o_tally_weight,
-    output logic           [$clog2(NUM_ONU)-1:0] o_tally_onu,
-    output logic           [     OVERHEAD_W+1:0] o_tally_onu_cost,
-    output logic                                 o_tally_first_record,
-    output logic                                 o_tally_onu_record,
+    // Pass 1 entry for the class sums and chains, its ONU one cycle ahead
+    output logic           [  $clog2(NUM_ONU)-1:0] o_tally_lookup_onu,
+    output logic                                   o_tally_valid,
+    output logic                                   o_tally_eligible,
+    output logic           [$clog2(NUM_ALLOC)-1:0] o_tally_index,
+    output surplus_class_e                         o_tally_class,
+    output logic           [         WEIGHT_W-1:0] o_tally_weight,
+    output logic           [  $clog2(NUM_ONU)-1:0] o_tally_onu,
+    output logic           [       OVERHEAD_W+1:0] o_tally_onu_cost,
+    output logic                                   o_tally_first_record,
+    output logic                                   o_tally_onu_record,
 
     output logic o_busy
 );
@@ -196,6 +197,7 @@ module rbl_dba_pass_update
   assign o_tally_lookup_onu = u1_onu;
   assign o_tally_valid = u2_valid && u2_pass1;
   assign o_tally_eligible = u2_sum_candidate && u2_state.demand != '0 && u2_state.max_credit != '0;
+  assign o_tally_index = u2_index;
   assign o_tally_class = u2_class;
   assign o_tally_weight = u2_weight;
   assign o_tally_onu = u2_onu;
