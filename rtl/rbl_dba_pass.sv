@@ -4,8 +4,9 @@
 // updated, so each entry sees every earlier entry's grant in visit order, and
 // the state is written back in slot B. For each surplus class a serial divider
 // forms the share, the first round follows the chain of eligible entries that
-// pass 1 linked, and up to two more rounds and the fill pass visit the list of
-// entries that could still take words.
+// pass 1 linked, and later rounds and the fill pass visit the list of entries
+// that could still take words. A round after the third runs only when the one
+// before it capped an entry, and at most four such rounds run in a build.
 module rbl_dba_pass
   import rbl_dba_pkg::*;
 #(
@@ -71,7 +72,9 @@ module rbl_dba_pass
   localparam logic [CLASS_W-1:0] LAST_CLASS = CLASS_W'(NUM_CLASSES - 1);
   localparam logic [ALLOC_W-1:0] LAST_ENTRY = ALLOC_W'(NUM_ALLOC - 1);
   localparam logic [COUNT_W-1:0] RECORD_LIMIT = COUNT_W'(MAP_RECORDS);
-  localparam logic [1:0] LAST_ROUND = 2'd2;
+  localparam logic [2:0] THIRD_ROUND = 3'd2;
+  localparam logic [2:0] LAST_ROUND = 3'd6;
+  localparam logic [2:0] LATE_ROUNDS = 3'd4;
 
   typedef enum logic [3:0] {
     PHASE_IDLE,
@@ -94,7 +97,9 @@ module rbl_dba_pass
   logic           [SHARE_W-1:0] share_r;
   logic           [ FREE_W-1:0] free_r;
   logic           [COUNT_W-1:0] records_r;
-  logic           [        1:0] round_r;
+  logic           [        2:0] round_r;
+  logic                         round_capped_r;
+  logic           [        2:0] late_rounds_r;
   logic                         list_pass_r;
   logic                         chain_pass_r;
   logic           [  ALLOC_W:0] list_count_r;
@@ -180,6 +185,7 @@ module rbl_dba_pass
   logic                           p6_first_wants;
   logic                           p6_eligible;
   logic                           p6_takes_more;
+  logic                           p6_capped;
   logic           [    REM_W-1:0] p6_new_rem;
   surplus_class_e                 p6_class;
   logic           [ WEIGHT_W-1:0] p6_weight;
@@ -226,6 +232,7 @@ module rbl_dba_pass
       .o_first_wants     (p6_first_wants),
       .o_eligible        (p6_eligible),
       .o_takes_more      (p6_takes_more),
+      .o_capped          (p6_capped),
       .o_new_rem         (p6_new_rem),
       .o_class           (p6_class),
       .o_weight          (p6_weight)
@@ -290,6 +297,7 @@ module rbl_dba_pass
   logic                           d1_low_power;
   logic                           d1_eligible;
   logic                           d1_takes_more;
+  logic                           d1_capped;
   logic           [    REM_W-1:0] d1_new_rem;
   surplus_class_e                 d1_class;
   logic           [ WEIGHT_W-1:0] d1_weight;
@@ -325,6 +333,7 @@ module rbl_dba_pass
       d1_low_power <= p6_low_power;
       d1_eligible <= p6_eligible;
       d1_takes_more <= p6_takes_more;
+      d1_capped <= p6_capped;
       d1_new_rem <= p6_new_rem;
       d1_class <= p6_class;
       d1_weight <= p6_weight;
@@ -342,6 +351,7 @@ module rbl_dba_pass
   logic               new_record;
   logic               cut;
   logic               made;
+  logic               caps_entry;
   logic [GRANT_W-1:0] fixed_grant;
 
   assign spare = (FREE_W + 1)'(d1_avail) - (FREE_W + 1)'(d1_target);
@@ -354,6 +364,10 @@ module rbl_dba_pass
   assign made = needs_record && d1_fits && !(new_record && d1_full);
   assign fixed_grant = (FREE_W'(d1_fixed_limit) < d1_avail) ? d1_fixed_limit :
       d1_avail[GRANT_W-1:0];
+
+  // A share round caps an entry when demand, credit or the record room holds
+  // its grant below its want; a grant held by free leaves free at 0
+  assign caps_entry = d1_valid && !d1_pass1 && !d1_fill && d1_capped && made && !short;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -595,6 +609,7 @@ module rbl_dba_pass
   logic class_taken;
   logic more_words;
   logic fill_start;
+  logic round_again;
   logic [RESERVE_W:0] spare_words;
   logic [FREE_W-1:0] share_words;
   logic [FREE_W-1:0] divide_words;
@@ -628,18 +643,18 @@ module rbl_dba_pass
   assign share_words = spare_words[RESERVE_W] ? '0 : spare_words[FREE_W-1:0];
 
   // The first round shares free less the reserve by the class weight, a later
-  // one all of free by the weight of the listed entries
+  // one all of free by the weight of the listed entries. Past the third round
+  // only a capped entry brings another, and the build has four such rounds.
+  assign round_again = round_r < THIRD_ROUND || (round_capped_r && late_rounds_r != LATE_ROUNDS);
   assign divide_class = phase_r == PHASE_CLASS && class_taken;
-  assign divide_round = phase_r == PHASE_SHARE_DRAIN && !round_busy && more_words
-      && round_r != LAST_ROUND;
+  assign divide_round = phase_r == PHASE_SHARE_DRAIN && !round_busy && more_words && round_again;
   assign divide_start = divide_class || divide_round;
   assign divide_words = divide_class ? share_words : free_r;
   assign divide_weight = divide_class ? class_weight : list_weight_r;
 
   // The fill pass reads the entries the last round wrote, so it waits for
   // their write-back
-  assign fill_start = phase_r == PHASE_SHARE_DRAIN && !pipe_busy && more_words
-      && round_r == LAST_ROUND;
+  assign fill_start = phase_r == PHASE_SHARE_DRAIN && !pipe_busy && more_words && !round_again;
   assign pass_begin = (phase_r == PHASE_IDLE && i_pass1_start)
       || (phase_r == PHASE_DIVIDE && divide_done) || fill_start;
 
@@ -689,6 +704,8 @@ module rbl_dba_pass
       phase_r        <= PHASE_IDLE;
       class_r        <= '0;
       round_r        <= '0;
+      round_capped_r <= 1'b0;
+      late_rounds_r  <= '0;
       list_pass_r    <= 1'b0;
       chain_pass_r   <= 1'b0;
       issue_count_r  <= '0;
@@ -702,6 +719,16 @@ module rbl_dba_pass
       end
       if (pass_begin) begin
         issue_count_r <= '0;
+      end
+      if (pass_begin) begin
+        round_capped_r <= 1'b0;
+      end else if (caps_entry) begin
+        round_capped_r <= 1'b1;
+      end
+      if (i_build_start) begin
+        late_rounds_r <= '0;
+      end else if (divide_round && round_r >= THIRD_ROUND) begin
+        late_rounds_r <= late_rounds_r + 1'b1;
       end
       case (phase_r)
         PHASE_IDLE: begin
@@ -904,7 +931,7 @@ module rbl_dba_pass
       |-> list_count_r < (ALLOC_W + 1)'(issue_count_r));
 
   a_fill_on_list :
-  assert property (phase_r == PHASE_FILL |-> list_pass_r && round_r == LAST_ROUND);
+  assert property (phase_r == PHASE_FILL |-> list_pass_r && round_r >= THIRD_ROUND);
 
   a_list_pass_nonempty :
   assert property (pass_begin && phase_r != PHASE_IDLE && !(phase_r == PHASE_DIVIDE
@@ -912,6 +939,9 @@ module rbl_dba_pass
 
   a_round_bound :
   assert property (round_r <= LAST_ROUND);
+
+  a_late_round_bound :
+  assert property (late_rounds_r <= LATE_ROUNDS);
 
   // The chains hold exactly the entries that the class sums weigh, and every
   // entry a surplus pass visits is eligible

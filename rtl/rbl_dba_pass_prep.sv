@@ -3,9 +3,10 @@
 // the credits, steps the phases and turns the report into demand, then folds
 // the fixed and assured rules into one target (the grant the entry would get
 // with unlimited capacity). In a surplus pass it forms the share want, caps it
-// by demand, credit and the record size, and tells whether a full grant would
-// leave the entry able to take more. Six stages, one entry every two cycles;
-// nothing here depends on an earlier entry.
+// by demand, credit and the record size, and tells whether that cap holds the
+// grant below the want and whether a full grant would leave the entry able to
+// take more. Six stages, one entry every two cycles; nothing here depends on
+// an earlier entry.
 module rbl_dba_pass_prep
   import rbl_dba_pkg::*;
 #(
@@ -68,6 +69,7 @@ module rbl_dba_pass_prep
     output logic                                   o_first_wants,
     output logic                                   o_eligible,
     output logic                                   o_takes_more,
+    output logic                                   o_capped,
     output logic           [            REM_W-1:0] o_new_rem,
     output surplus_class_e                         o_class,
     output logic           [         WEIGHT_W-1:0] o_weight
@@ -468,11 +470,13 @@ module rbl_dba_pass_prep
   logic [OCC_W-1:0] demand_floor;
   logic [SUM_W-1:0] assured_top;
   logic [CREDIT_W-1:0] grant_top;
+  logic capped;
 
   assign demand_floor = (p4_state.demand > OCC_W'(p4_fixed_limit)) ? p4_state.demand :
       OCC_W'(p4_fixed_limit);
   assign assured_top = SUM_W'(p4_fixed_limit) + SUM_W'(p4_state.assured_credit);
   assign grant_top = (p4_want > OCC_W'(p4_demand_limit)) ? p4_demand_limit : p4_want[CREDIT_W-1:0];
+  assign capped = p4_want > OCC_W'(p4_demand_limit);
 
   logic                           p5_valid;
   logic                           p5_pass1;
@@ -495,6 +499,7 @@ module rbl_dba_pass_prep
   logic           [    OCC_W-1:0] p5_demand_floor;
   logic           [    SUM_W-1:0] p5_assured_top;
   logic           [ CREDIT_W-1:0] p5_grant_top;
+  logic                           p5_capped;
   logic           [  GRANT_W-1:0] p5_surplus_limit;
   logic           [    REM_W-1:0] p5_new_rem;
   logic                           p5_eligible;
@@ -529,6 +534,7 @@ module rbl_dba_pass_prep
       p5_demand_floor     <= demand_floor;
       p5_assured_top      <= assured_top;
       p5_grant_top        <= grant_top;
+      p5_capped           <= capped;
       p5_surplus_limit    <= p4_surplus_limit;
       p5_new_rem          <= p4_new_rem;
       p5_eligible         <= p4_eligible;
@@ -605,6 +611,7 @@ module rbl_dba_pass_prep
       o_first_wants      <= p5_first_wants;
       o_eligible         <= p5_eligible;
       o_takes_more       <= takes_more;
+      o_capped           <= p5_capped;
       o_new_rem          <= p5_new_rem;
       o_class            <= p5_class;
       o_weight           <= p5_weight;
