@@ -31,7 +31,7 @@ DBA_UNITS = [
     ("tables", ["rtl/rbl_dba_tables.sv"]),
     ("report", ["rtl/rbl_dba_report.sv"]),
     ("pass", ["rtl/rbl_dba_pass.sv", "rtl/rbl_dba_pass_prep.sv", "rtl/rbl_dba_pass_sums.sv",
-              "rtl/rbl_dba_pass_update.sv", "rtl/rbl_dba_divider.sv"]),
+              "rtl/rbl_dba_pass_update.sv", "rtl/rbl_dba_pass_chain.sv", "rtl/rbl_dba_divider.sv"]),
     ("layout", ["rtl/rbl_dba_layout.sv", "rtl/rbl_dba_directed.sv"]),
     ("map_out", ["rtl/rbl_dba_map_out.sv"]),
     ("onu", ["rtl/rbl_dba_onu.sv"]),
