@@ -1,6 +1,7 @@
 /* Reference model of the bandwidth allocation engine, at transaction level */
 #include "rbl_dba_model.h"
 
+#include <stdarg.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -315,6 +316,10 @@ typedef struct {
   map_stat_t map_stat;
   window_t *window;
 
+  /* a state the specification rules out, reported at every later beat */
+  int fault;
+  char fault_text[256];
+
   char message[768];
 } model_t;
 
@@ -336,6 +341,15 @@ static uint32_t merge(uint32_t old, uint32_t data, uint32_t mask) {
 static void count_event(model_t *m, int counter, uint32_t amount) {
   uint64_t sum = (uint64_t)m->counter[counter] + amount;
   m->counter[counter] = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
+}
+
+static void model_fault(model_t *m, const char *format, ...) {
+  va_list args;
+  if (m->fault) return;
+  m->fault = 1;
+  va_start(args, format);
+  vsnprintf(m->fault_text, sizeof(m->fault_text), format, args);
+  va_end(args);
 }
 
 static uint64_t pack_record(uint32_t alloc_id, uint32_t start, uint32_t size, int dbru, int ploamu,
@@ -1120,7 +1134,9 @@ static uint32_t record_room(const build_t *b, const state_t *s) {
   return GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
 }
 
-static void surplus_grant(build_t *b, int entry, uint64_t want) {
+/* Returns 1 when the grant fills the record, that is, gives the whole room to
+   a want above it */
+static int surplus_grant(build_t *b, int entry, uint64_t want) {
   model_t *m = b->m;
   const config_t *c = &m->config[entry];
   state_t *s = &m->state[entry];
@@ -1131,11 +1147,11 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   uint32_t grant = min_u32(min_u32(s->demand, s->max_credit), min_u32(avail, lim));
 
   if (want < grant) grant = (uint32_t)want;
-  if (grant == 0) return;
+  if (grant == 0) return 0;
   if (new_record && b->records >= m->map_records) {
     b->events[CNT_RECORD_CUT]++;
     m->map_stat.class_record_cut[c->surplus_class]++;
-    return;
+    return 0;
   }
 
   s->payload += grant;
@@ -1150,14 +1166,15 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
   m->map_stat.class_overhead[c->surplus_class] += cost;
+  return grant == lim && want > lim;
 }
 
 /* Weighted grant of one share round */
-static void share_grant(build_t *b, int entry, uint32_t share) {
+static int share_grant(build_t *b, int entry, uint32_t share) {
   state_t *s = &b->m->state[entry];
   uint64_t q = (uint64_t)b->m->config[entry].weight * share + s->share_rem;
   s->share_rem = (uint32_t)(q & 0xFFFFu);
-  surplus_grant(b, entry, q >> 16);
+  return surplus_grant(b, entry, q >> 16);
 }
 
 /* Put the entry on the next round's list when it can still take words */
@@ -1177,6 +1194,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   uint32_t list_weight = 0;
   int *list = m->share_list[0];
   int count = 0;
+  int filled = 0;
   int round;
   int step;
 
@@ -1185,28 +1203,38 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
 
-  /* first round over the table */
+  /* First round over the class's chain. Scanning the table from entry m and
+     skipping the rest gives the chain's order, because nothing before this
+     round changes whether an entry of the class is eligible. */
   for (step = 0; step < m->num_alloc; step++) {
     int entry = (first + step) & (m->num_alloc - 1);
     if (!entry_eligible(m, entry, surplus_class)) continue;
-    share_grant(b, entry, share);
+    filled |= share_grant(b, entry, share);
     share_keep(b, entry, list, &count, &list_weight);
   }
 
-  /* second and third rounds over the list, without the reserve */
-  for (round = 1; round < 3; round++) {
-    int *next = m->share_list[round & 1];
+  /* later rounds over the list, without the reserve */
+  for (round = 2; b->free > 0 && count > 0; round++) {
+    int *next = m->share_list[(round - 1) & 1];
     int next_count = 0;
     uint32_t next_weight = 0;
-    if (b->free == 0 || count == 0) return;
+    if (round > 3 && !filled) break;
     share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
+    filled = 0;
     for (step = 0; step < count; step++) {
-      share_grant(b, list[step], share);
+      filled |= share_grant(b, list[step], share);
       share_keep(b, list[step], next, &next_count, &next_weight);
     }
     list = next;
     count = next_count;
     list_weight = next_weight;
+
+    /* Round 7 runs only after rounds 3 to 6 each filled a record, and a
+       frame holds no more than four full records. */
+    if (filled && round >= 7) {
+      model_fault(m, "map %d class %d: share round %d filled a record", b->number,
+                  surplus_class, round);
+    }
   }
 
   /* fill pass over the last list */
@@ -1533,6 +1561,10 @@ int rbl_dba_model_check_beat(void *handle, int header, int last, const svBitVecV
     m->beat_pos++;
   }
 
+  if (m->fault) {
+    snprintf(m->message, sizeof(m->message), "reference model: %s", m->fault_text);
+    return RBL_DBA_MISMATCH;
+  }
   if (expected == seen && expected_header == (header & 1) && expected_last == (last & 1)) {
     return RBL_DBA_MATCH;
   }

@@ -208,6 +208,88 @@ static void test_capped_share(void) {
   rbl_dba_model_free(m);
 }
 
+/* Rounds go on past the third while each one fills a record, so the weight-3
+   and weight-1 entries split what the capped ones leave 3 to 1 */
+static void test_later_rounds(int num_alloc) {
+  void *m = fresh(num_alloc, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  long total[5] = {0, 0, 0, 0, 0};
+  static const int weights[5] = {255, 60, 14, 3, 1};
+
+  reg_write(m, ADDR_FRAME_WORDS, 65535);
+  for (entry = 0; entry < 5; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    config_write(m, entry, cfg0(50 + entry, entry, 3, 0), cfg1(0, 0, 0, weights[entry]),
+                 0xFFFF0000u, 0xFFFF0000u);
+  }
+
+  for (frame = 0; frame < 256; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    count = read_map(m, records, &seq);
+    CHECK(count == 5, "map %d: count %d", frame, count);
+    if (count != 5) break;
+    for (entry = 0; entry < 5; entry++) total[entry] += R_SIZE(records[entry]);
+    CHECK(R_SIZE(records[0]) == 16383 && R_SIZE(records[1]) == 16383 &&
+              R_SIZE(records[2]) == 16383,
+          "map %d: capped entries %d %d %d", frame, R_SIZE(records[0]), R_SIZE(records[1]),
+          R_SIZE(records[2]));
+    CHECK(R_SIZE(records[3]) + R_SIZE(records[4]) == 65535 - 5 * 64 - 3 * 16383,
+          "map %d: weights 3 and 1 share %d", frame, R_SIZE(records[3]) + R_SIZE(records[4]));
+    CHECK(abs(R_SIZE(records[3]) - 3 * R_SIZE(records[4])) <= 2, "map %d: %d and %d", frame,
+          R_SIZE(records[3]), R_SIZE(records[4]));
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+    /* map 0 starts with no remainders, as the worked example does */
+    if (frame == 0) {
+      CHECK(R_SIZE(records[3]) == 12050 && R_SIZE(records[4]) == 4016, "map 0: %d and %d",
+            R_SIZE(records[3]), R_SIZE(records[4]));
+    }
+  }
+  CHECK(labs(total[3] - 3 * total[4]) <= 2 * 256, "weights 3 and 1 over 256 maps: %ld and %ld",
+        total[3], total[4]);
+  CHECK(!((model_t *)m)->fault, "%s", ((model_t *)m)->fault_text);
+  rbl_dba_model_free(m);
+}
+
+/* A frame wider than the register allows can fill a record in round 7, which
+   the model reports as a fault at the next beat. Rounds 1 to 6 fill one
+   record each at both frame sizes, and round 7 fills one only in the
+   smaller frame. */
+static void test_round_seven(void) {
+  static const int weights[8] = {255, 120, 60, 30, 15, 8, 4, 1};
+  static const int fixed[8] = {13280, 371, 1395, 5689, 9541, 11960, 13753, 1};
+  static const uint32_t frames[2] = {117002, 116502};
+  int pass;
+
+  for (pass = 0; pass < 2; pass++) {
+    void *m = fresh(64, 16, 64);
+    model_t *model = (model_t *)m;
+    svBitVecVal data[2] = {0, 0};
+    int entry;
+
+    for (entry = 0; entry < 8; entry++) {
+      rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+      config_write(m, entry, cfg0(60 + entry, entry, 1, 0),
+                   cfg1(fixed[entry], 0, 0, weights[entry]), 0xFFFF0000u, 0xFFFF0000u);
+    }
+    model->frame_words = frames[pass];
+    rbl_dba_model_frame_start(m, 0);
+    if (pass == 0) {
+      CHECK(!model->fault, "round 7 fills nothing: %s", model->fault_text);
+    } else {
+      CHECK(model->fault && strstr(model->fault_text, "round 7") != NULL, "fault '%s'",
+            model->fault_text);
+      CHECK(rbl_dba_model_check_beat(m, 1, 0, data) == RBL_DBA_MISMATCH &&
+                strstr(rbl_dba_model_message(m), "round 7") != NULL,
+            "beat after the fault: %s", rbl_dba_model_message(m));
+    }
+    rbl_dba_model_free(m);
+  }
+}
+
 /* A second burst of one ONU is dropped */
 static void test_order_error(void) {
   void *m = fresh(64, 16, 64);
@@ -818,6 +900,10 @@ int main(void) {
   test_fixed_and_report();
   test_surplus();
   test_capped_share();
+  test_later_rounds(64);
+  test_later_rounds(256);
+  test_later_rounds(1024);
+  test_round_seven();
   test_order_error();
   test_limits();
   test_onu_flags();
