@@ -1,7 +1,6 @@
 /* Reference model of the bandwidth allocation engine, at transaction level */
 #include "rbl_dba_model.h"
 
-#include <stdarg.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -16,6 +15,7 @@
 #define NUM_PROFILES 4
 #define SNAP_SLOTS 8
 #define DIRECTED_DEPTH 8
+#define ROUNDS_AFTER_THIRD 4
 #define WINDOW_MIN 2
 #define WINDOW_MAX 7
 #define ID_VALUE 0x44420100u
@@ -316,10 +316,6 @@ typedef struct {
   map_stat_t map_stat;
   window_t *window;
 
-  /* a state the specification rules out, reported at every later beat */
-  int fault;
-  char fault_text[256];
-
   char message[768];
 } model_t;
 
@@ -341,15 +337,6 @@ static uint32_t merge(uint32_t old, uint32_t data, uint32_t mask) {
 static void count_event(model_t *m, int counter, uint32_t amount) {
   uint64_t sum = (uint64_t)m->counter[counter] + amount;
   m->counter[counter] = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
-}
-
-static void model_fault(model_t *m, const char *format, ...) {
-  va_list args;
-  if (m->fault) return;
-  m->fault = 1;
-  va_start(args, format);
-  vsnprintf(m->fault_text, sizeof(m->fault_text), format, args);
-  va_end(args);
 }
 
 static uint64_t pack_record(uint32_t alloc_id, uint32_t start, uint32_t size, int dbru, int ploamu,
@@ -941,6 +928,7 @@ typedef struct {
   map_t *map;
   uint32_t free;
   int records;
+  int rounds_after_third;
   uint32_t events[NUM_COUNTERS];
 } build_t;
 
@@ -1134,8 +1122,9 @@ static uint32_t record_room(const build_t *b, const state_t *s) {
   return GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
 }
 
-/* Returns 1 when the grant fills the record, that is, gives the whole room to
-   a want above it */
+/* Returns 1 when the entry is capped, that is, granted words but fewer than it
+   wants because its demand, credit or room is below the want. A grant held
+   only by free leaves nothing for another round, so it need not count. */
 static int surplus_grant(build_t *b, int entry, uint64_t want) {
   model_t *m = b->m;
   const config_t *c = &m->config[entry];
@@ -1144,7 +1133,8 @@ static int surplus_grant(build_t *b, int entry, uint64_t want) {
   uint32_t cost = new_record ? burst_cost(b, c->onu) : 0;
   uint32_t lim = record_room(b, s);
   uint32_t avail = cost <= b->free ? b->free - cost : 0;
-  uint32_t grant = min_u32(min_u32(s->demand, s->max_credit), min_u32(avail, lim));
+  uint32_t cap = min_u32(min_u32(s->demand, s->max_credit), lim);
+  uint32_t grant = min_u32(cap, avail);
 
   if (want < grant) grant = (uint32_t)want;
   if (grant == 0) return 0;
@@ -1166,7 +1156,7 @@ static int surplus_grant(build_t *b, int entry, uint64_t want) {
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
   m->map_stat.class_overhead[c->surplus_class] += cost;
-  return grant == lim && want > lim;
+  return cap < want;
 }
 
 /* Weighted grant of one share round */
@@ -1194,7 +1184,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   uint32_t list_weight = 0;
   int *list = m->share_list[0];
   int count = 0;
-  int filled = 0;
+  int capped = 0;
   int round;
   int step;
 
@@ -1209,7 +1199,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   for (step = 0; step < m->num_alloc; step++) {
     int entry = (first + step) & (m->num_alloc - 1);
     if (!entry_eligible(m, entry, surplus_class)) continue;
-    filled |= share_grant(b, entry, share);
+    share_grant(b, entry, share);
     share_keep(b, entry, list, &count, &list_weight);
   }
 
@@ -1218,23 +1208,23 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     int *next = m->share_list[(round - 1) & 1];
     int next_count = 0;
     uint32_t next_weight = 0;
-    if (round > 3 && !filled) break;
+
+    /* A round after the third needs a capped entry in the round before, and
+       the build runs at most four such rounds over all its classes. */
+    if (round > 3) {
+      if (!capped || b->rounds_after_third == ROUNDS_AFTER_THIRD) break;
+      b->rounds_after_third++;
+    }
+
     share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
-    filled = 0;
+    capped = 0;
     for (step = 0; step < count; step++) {
-      filled |= share_grant(b, list[step], share);
+      capped |= share_grant(b, list[step], share);
       share_keep(b, list[step], next, &next_count, &next_weight);
     }
     list = next;
     count = next_count;
     list_weight = next_weight;
-
-    /* Round 7 runs only after rounds 3 to 6 each filled a record, and a
-       frame holds no more than four full records. */
-    if (filled && round >= 7) {
-      model_fault(m, "map %d class %d: share round %d filled a record", b->number,
-                  surplus_class, round);
-    }
   }
 
   /* fill pass over the last list */
@@ -1561,10 +1551,6 @@ int rbl_dba_model_check_beat(void *handle, int header, int last, const svBitVecV
     m->beat_pos++;
   }
 
-  if (m->fault) {
-    snprintf(m->message, sizeof(m->message), "reference model: %s", m->fault_text);
-    return RBL_DBA_MISMATCH;
-  }
   if (expected == seen && expected_header == (header & 1) && expected_last == (last & 1)) {
     return RBL_DBA_MATCH;
   }

@@ -191,9 +191,7 @@ void rbl_dba_model_quiet(void *m);
 void rbl_dba_model_command_done(void *m);
 
 /* One map beat taken by the framer (data: 49 bits, record_t or header_t).
-   Returns RBL_DBA_MATCH, RBL_DBA_MISMATCH or RBL_DBA_UNEXPECTED. Once a build
-   has reached a state that the specification rules out, every later beat is
-   a mismatch with the model's own message */
+   Returns RBL_DBA_MATCH, RBL_DBA_MISMATCH or RBL_DBA_UNEXPECTED */
 int rbl_dba_model_check_beat(void *m, int header, int last, const svBitVecVal *data);
 /* Text of the last mismatch */
 const char *rbl_dba_model_message(void *m);

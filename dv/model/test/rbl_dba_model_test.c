@@ -208,9 +208,11 @@ static void test_capped_share(void) {
   rbl_dba_model_free(m);
 }
 
-/* Rounds go on past the third while each one fills a record, so the weight-3
-   and weight-1 entries split what the capped ones leave 3 to 1 */
-static void test_later_rounds(int num_alloc) {
+/* A fourth round follows the third, which filled a record, so the weight-3
+   and weight-1 entries split what the full records leave 3 to 1. The totals
+   over 256 maps were worked outside the model, and they differ by build
+   because the first round starts at entry m mod NUM_ALLOC. */
+static void test_later_rounds(int num_alloc, long total3, long total4) {
   void *m = fresh(num_alloc, 16, 64);
   uint64_t records[600];
   int seq;
@@ -250,44 +252,102 @@ static void test_later_rounds(int num_alloc) {
   }
   CHECK(labs(total[3] - 3 * total[4]) <= 2 * 256, "weights 3 and 1 over 256 maps: %ld and %ld",
         total[3], total[4]);
-  CHECK(!((model_t *)m)->fault, "%s", ((model_t *)m)->fault_text);
+  CHECK(total[3] == total3 && total[4] == total4, "totals %ld and %ld, expected %ld and %ld",
+        total[3], total[4], total3, total4);
   rbl_dba_model_free(m);
 }
 
-/* A frame wider than the register allows can fill a record in round 7, which
-   the model reports as a fault at the next beat. Rounds 1 to 6 fill one
-   record each at both frame sizes, and round 7 fills one only in the
-   smaller frame. */
-static void test_round_seven(void) {
-  static const int weights[8] = {255, 120, 60, 30, 15, 8, 4, 1};
-  static const int fixed[8] = {13280, 371, 1395, 5689, 9541, 11960, 13753, 1};
-  static const uint32_t frames[2] = {117002, 116502};
-  int pass;
+/* Credit caps C, D, E and F in turn, and a fourth round splits the rest
+   between A and B, which a fill pass in list order would give to A. Table
+   order is A to F, and the sizes were worked outside the model. */
+static void test_credit_capped(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  long total[6] = {0, 0, 0, 0, 0, 0};
+  static const int weights[6] = {1, 1, 255, 128, 64, 32};
+  static const unsigned credit[6] = {0xFFFF, 0xFFFF, 6000, 12000, 14000, 16000};
+  static const int map0[6] = {8576, 8575, 6000, 12000, 14000, 16000};
+  static const long totals[6] = {2195452, 2195204, 1536000, 3072000, 3584000, 4096000};
 
-  for (pass = 0; pass < 2; pass++) {
-    void *m = fresh(64, 16, 64);
-    model_t *model = (model_t *)m;
-    svBitVecVal data[2] = {0, 0};
-    int entry;
-
-    for (entry = 0; entry < 8; entry++) {
-      rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
-      config_write(m, entry, cfg0(60 + entry, entry, 1, 0),
-                   cfg1(fixed[entry], 0, 0, weights[entry]), 0xFFFF0000u, 0xFFFF0000u);
-    }
-    model->frame_words = frames[pass];
-    rbl_dba_model_frame_start(m, 0);
-    if (pass == 0) {
-      CHECK(!model->fault, "round 7 fills nothing: %s", model->fault_text);
-    } else {
-      CHECK(model->fault && strstr(model->fault_text, "round 7") != NULL, "fault '%s'",
-            model->fault_text);
-      CHECK(rbl_dba_model_check_beat(m, 1, 0, data) == RBL_DBA_MISMATCH &&
-                strstr(rbl_dba_model_message(m), "round 7") != NULL,
-            "beat after the fault: %s", rbl_dba_model_message(m));
-    }
-    rbl_dba_model_free(m);
+  reg_write(m, ADDR_FRAME_WORDS, 65535);
+  for (entry = 0; entry < 6; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    config_write(m, entry, cfg0(70 + entry, entry, 3, 0), cfg1(0, 0, 0, weights[entry]),
+                 credit[entry] << 16, credit[entry] << 16);
   }
+
+  for (frame = 0; frame < 256; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    count = read_map(m, records, &seq);
+    CHECK(count == 6, "map %d: count %d", frame, count);
+    if (count != 6) break;
+    for (entry = 0; entry < 6; entry++) {
+      total[entry] += R_SIZE(records[entry]);
+      if (frame == 0) {
+        CHECK(R_SIZE(records[entry]) == map0[entry], "map 0 entry %d: %d, expected %d", entry,
+              R_SIZE(records[entry]), map0[entry]);
+      }
+    }
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+  }
+  for (entry = 0; entry < 6; entry++) {
+    CHECK(total[entry] == totals[entry], "entry %d over 256 maps: %ld, expected %ld", entry,
+          total[entry], totals[entry]);
+  }
+  rbl_dba_model_free(m);
+}
+
+/* The non-assured class caps an entry in each of rounds 1 to 7 and so spends
+   the four rounds after a third that the build has. Best effort 0 caps one in
+   its third round but gets no fourth, and its fill pass gives the weight-3
+   entry what is left before the weight-1 entry. With a count per class the
+   two would end near 549 and 183. Sizes were worked outside the model. */
+static void test_rounds_in_build(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  long total[2] = {0, 0};
+  static const int classes[12] = {1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2};
+  static const int weights[12] = {255, 100, 40, 16, 6, 2, 1, 255, 64, 16, 3, 1};
+  static const unsigned credit[12] = {3000, 13400, 12100, 8600, 5300,  2900,
+                                      2500, 100,   300,   300,  65535, 65535};
+  static const int map0[12] = {3000, 13400, 12100, 8600, 5300, 2900, 2500, 100, 300, 300, 681, 51};
+
+  reg_write(m, ADDR_FRAME_WORDS, 50000);
+  for (entry = 0; entry < 12; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    config_write(m, entry, cfg0(80 + entry, entry, classes[entry], 0),
+                 cfg1(0, 0, 0, weights[entry]), credit[entry] << 16, credit[entry] << 16);
+  }
+
+  for (frame = 0; frame < 256; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    count = read_map(m, records, &seq);
+    CHECK(count == 12, "map %d: count %d", frame, count);
+    if (count != 12) break;
+    for (entry = 0; entry < 12; entry++) {
+      if (frame == 0) {
+        CHECK(R_SIZE(records[entry]) == map0[entry], "map 0 entry %d: %d, expected %d", entry,
+              R_SIZE(records[entry]), map0[entry]);
+      } else if (entry < 10) {
+        CHECK(R_SIZE(records[entry]) == map0[entry], "map %d entry %d: %d", frame, entry,
+              R_SIZE(records[entry]));
+      }
+    }
+    total[0] += R_SIZE(records[10]);
+    total[1] += R_SIZE(records[11]);
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+  }
+  CHECK(total[0] == 172078 && total[1] == 15314, "weights 3 and 1 over 256 maps: %ld and %ld",
+        total[0], total[1]);
+  rbl_dba_model_free(m);
 }
 
 /* A second burst of one ONU is dropped */
@@ -900,10 +960,11 @@ int main(void) {
   test_fixed_and_report();
   test_surplus();
   test_capped_share();
-  test_later_rounds(64);
-  test_later_rounds(256);
-  test_later_rounds(1024);
-  test_round_seven();
+  test_later_rounds(64, 3084735, 1028161);
+  test_later_rounds(256, 3084737, 1028159);
+  test_later_rounds(1024, 3084737, 1028159);
+  test_credit_capped();
+  test_rounds_in_build();
   test_order_error();
   test_limits();
   test_onu_flags();
