@@ -15,6 +15,7 @@
 #define NUM_PROFILES 4
 #define SNAP_SLOTS 8
 #define DIRECTED_DEPTH 8
+#define ROUNDS_AFTER_THIRD 4
 #define WINDOW_MIN 2
 #define WINDOW_MAX 7
 #define ID_VALUE 0x44420100u
@@ -927,6 +928,7 @@ typedef struct {
   map_t *map;
   uint32_t free;
   int records;
+  int rounds_after_third;
   uint32_t events[NUM_COUNTERS];
 } build_t;
 
@@ -1120,7 +1122,10 @@ static uint32_t record_room(const build_t *b, const state_t *s) {
   return GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
 }
 
-static void surplus_grant(build_t *b, int entry, uint64_t want) {
+/* Returns 1 when the entry is capped, that is, granted words but fewer than it
+   wants because its demand, credit or room is below the want. A grant held
+   only by free leaves nothing for another round, so it need not count. */
+static int surplus_grant(build_t *b, int entry, uint64_t want) {
   model_t *m = b->m;
   const config_t *c = &m->config[entry];
   state_t *s = &m->state[entry];
@@ -1128,14 +1133,15 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   uint32_t cost = new_record ? burst_cost(b, c->onu) : 0;
   uint32_t lim = record_room(b, s);
   uint32_t avail = cost <= b->free ? b->free - cost : 0;
-  uint32_t grant = min_u32(min_u32(s->demand, s->max_credit), min_u32(avail, lim));
+  uint32_t cap = min_u32(min_u32(s->demand, s->max_credit), lim);
+  uint32_t grant = min_u32(cap, avail);
 
   if (want < grant) grant = (uint32_t)want;
-  if (grant == 0) return;
+  if (grant == 0) return 0;
   if (new_record && b->records >= m->map_records) {
     b->events[CNT_RECORD_CUT]++;
     m->map_stat.class_record_cut[c->surplus_class]++;
-    return;
+    return 0;
   }
 
   s->payload += grant;
@@ -1150,14 +1156,15 @@ static void surplus_grant(build_t *b, int entry, uint64_t want) {
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
   m->map_stat.class_overhead[c->surplus_class] += cost;
+  return cap < want;
 }
 
 /* Weighted grant of one share round */
-static void share_grant(build_t *b, int entry, uint32_t share) {
+static int share_grant(build_t *b, int entry, uint32_t share) {
   state_t *s = &b->m->state[entry];
   uint64_t q = (uint64_t)b->m->config[entry].weight * share + s->share_rem;
   s->share_rem = (uint32_t)(q & 0xFFFFu);
-  surplus_grant(b, entry, q >> 16);
+  return surplus_grant(b, entry, q >> 16);
 }
 
 /* Put the entry on the next round's list when it can still take words */
@@ -1177,6 +1184,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   uint32_t list_weight = 0;
   int *list = m->share_list[0];
   int count = 0;
+  int capped = 0;
   int round;
   int step;
 
@@ -1185,7 +1193,9 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
 
-  /* first round over the table */
+  /* First round over the class's chain. Scanning the table from entry m and
+     skipping the rest gives the chain's order, because nothing before this
+     round changes whether an entry of the class is eligible. */
   for (step = 0; step < m->num_alloc; step++) {
     int entry = (first + step) & (m->num_alloc - 1);
     if (!entry_eligible(m, entry, surplus_class)) continue;
@@ -1193,15 +1203,23 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     share_keep(b, entry, list, &count, &list_weight);
   }
 
-  /* second and third rounds over the list, without the reserve */
-  for (round = 1; round < 3; round++) {
-    int *next = m->share_list[round & 1];
+  /* later rounds over the list, without the reserve */
+  for (round = 2; b->free > 0 && count > 0; round++) {
+    int *next = m->share_list[(round - 1) & 1];
     int next_count = 0;
     uint32_t next_weight = 0;
-    if (b->free == 0 || count == 0) return;
+
+    /* A round after the third needs a capped entry in the round before, and
+       the build runs at most four such rounds over all its classes. */
+    if (round > 3) {
+      if (!capped || b->rounds_after_third == ROUNDS_AFTER_THIRD) break;
+      b->rounds_after_third++;
+    }
+
     share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
+    capped = 0;
     for (step = 0; step < count; step++) {
-      share_grant(b, list[step], share);
+      capped |= share_grant(b, list[step], share);
       share_keep(b, list[step], next, &next_count, &next_weight);
     }
     list = next;
