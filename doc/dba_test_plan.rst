@@ -245,6 +245,19 @@ Test                           What it checks
                                limit and the rest is divided again by weight
                                among the others, and no word idle while an
                                entry is below its record limit
+``dba_surplus_chain``          One best-effort class of five non-reporting
+                               entries on their own ONUs, weights 255, 60, 14,
+                               3 and 1 in table order, with ``FRAME_WORDS``
+                               65,535 and no limit from the credits, so the
+                               first three records fill one after the other
+                               and what each leaves is divided again among the
+                               rest. Over 256 maps, from the maps read: each
+                               entry's words within 5 % of its share of what
+                               the class received, found as for
+                               ``dba_surplus_capped`` with the cap applied
+                               again until no share passes its record limit,
+                               and no word idle while an entry is below its
+                               record limit
 ``dba_reports_line_rate``      Every entry has a DBRu-only record in every map.
                                Bursts of one report a cycle for the two maps before
                                the last one built, up to ``2 * MAP_RECORDS + 64`` a
@@ -347,7 +360,8 @@ Cover point                         Test that aims at it
 ``frame_start_with_apb_write``      ``dba_soak``
 ``reset_in_build``                  ``dba_reset_mid_build``
 ``reset_in_map_read``               ``dba_reset_mid_build``
-``surplus_share_capped``            ``dba_surplus_capped``
+``surplus_share_capped``            ``dba_surplus_capped``,
+                                    ``dba_surplus_chain``
 ==================================  ==========================================
 
 The script ``dv/tests/check_dba_cover.py`` takes the names from the first

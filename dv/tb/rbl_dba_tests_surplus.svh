@@ -283,8 +283,11 @@ function automatic void capped_shares(input real total, input int weight[], inpu
   end
 endfunction
 
-task automatic test_surplus_capped();
-  int weights[];
+// One surplus class of non-reporting entries, each alone on its ONU with
+// profile 0 and none bound by its credits, whose heaviest shares pass the
+// record limit. The metric lines start with the given name.
+task automatic surplus_capped_class(input string name, input int weights[], input int frame_words,
+                                    input int surplus_class);
   int entries;
   int maps;
   int outcome;
@@ -300,7 +303,6 @@ task automatic test_surplus_capped();
   contract_t contract;
 
   env.start();
-  weights = '{14, 1, 233, 169};
   entries = weights.size();
   maps = map_count(256, 256, 256);
   env.max_cycles += longint'(maps) * 2 * longint'(env.frame_period);
@@ -308,13 +310,12 @@ task automatic test_surplus_capped();
   expected = new[entries];
   cap = new[entries];
 
-  // One best-effort class of four non-reporting entries, each alone on its
-  // ONU with profile 0, none bound by its credits
-  env.reg_write(ADDR_FRAME_WORDS, 32'd40_000);
+  env.reg_write(ADDR_FRAME_WORDS, 32'(frame_words));
+  env.reg_write(ADDR_OVERHEAD0, 32'd64);
   env.onus_up(entries);
   for (int e = 0; e < entries; e++) begin
     contract = plain_contract(4000 + e, e);
-    contract.surplus_class = CLASS_BE0;
+    contract.surplus_class = surplus_class;
     contract.weight = weights[e];
     contract.max_rate = 65535;
     contract.max_bucket = 65535;
@@ -325,9 +326,9 @@ task automatic test_surplus_capped();
   end
   env.enable();
 
-  // The weight-233 and weight-169 shares are above what one record holds,
-  // so what they cannot take must go to the other two by weight. The
-  // expected words are summed map by map because the cap is per record.
+  // What a capped share cannot take goes to the others by weight, again
+  // after every cap. The expected words are summed map by map because the
+  // cap is per record.
   capped_maps = 0;
   idle_maps = 0;
   for (int map = 0; map < maps; map++) begin
@@ -374,16 +375,16 @@ task automatic test_surplus_capped();
     real error;
     error = 100.0 * (real'(words[e]) - expected[e]) / expected[e];
     if (error < 0.0) error = -error;
-    metric($sformatf("surplus_capped_words %0d weight %0d words %0d expected %0.0f error_pct %0.2f", e, weights[e],
+    metric($sformatf("%s_words %0d weight %0d words %0d expected %0.0f error_pct %0.2f", name, e, weights[e],
                      words[e], expected[e], error));
     if (error > worst_error) begin
       worst_error = error;
       worst_entry = e;
     end
   end
-  metric($sformatf("surplus_capped_share_error_pct_worst %0.2f", worst_error));
-  metric($sformatf("surplus_capped_maps %0d of %0d", capped_maps, maps));
-  metric($sformatf("surplus_capped_idle_maps %0d", idle_maps));
+  metric($sformatf("%s_share_error_pct_worst %0.2f", name, worst_error));
+  metric($sformatf("%s_maps %0d of %0d", name, capped_maps, maps));
+  metric($sformatf("%s_idle_maps %0d", name, idle_maps));
 
   env.settle();
   env.check_registers();
@@ -394,4 +395,18 @@ task automatic test_surplus_capped();
                                       worst_entry, weights[worst_entry], worst_error));
   check(idle_maps == 0, $sformatf("%0d maps with words idle while an entry was below its record limit",
                                   idle_maps));
+endtask
+
+task automatic test_surplus_capped();
+  int weights[];
+  weights = '{14, 1, 233, 169};
+  surplus_capped_class("surplus_capped", weights, 40_000, CLASS_BE0);
+endtask
+
+// The first three records fill one after the other, and the weight-3 and
+// weight-1 entries share what is left 3 to 1
+task automatic test_surplus_chain();
+  int weights[];
+  weights = '{255, 60, 14, 3, 1};
+  surplus_capped_class("surplus_chain", weights, 65_535, CLASS_BE1);
 endtask
