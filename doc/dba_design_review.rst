@@ -5,9 +5,11 @@ The plan of the allocation engine was reviewed before any design work by a
 reviewer who had no part in it and was given only the requirements and the
 plan (D1 to D5). Two more faults were found while the plan was written out as
 the specification (D6, D7), and a second reviewer, given the requirements and
-the specification, worked further cases through it (D8 to D18). Each row keeps
-the failing case, its severity, what we changed and the test or run that
-covers it. Test names are those of the block's regression list.
+the specification, worked further cases through it (D8 to D18). D19 to D22
+came up after the design was built. The fix of D22 was reviewed in the same
+way by a reviewer given the requirements and the changed specification (D23).
+Each row keeps the failing case, its severity, what we changed and the test or
+run that covers it. Test names are those of the block's regression list.
 
 Findings
 --------
@@ -212,6 +214,31 @@ Findings
        fill pass visits only the list.
      - ``dba_surplus_capped``, ``dba_surplus_saturation``, ``dba_soak`` (build
        time)
+   * - D22
+     - Five saturated entries of one surplus class with weights 255, 60, 14, 3
+       and 1 at 65,535 words a frame. The three share rounds filled the
+       weight-255, weight-60 and weight-14 records in turn, and the fill pass
+       gave the 8,856 words left to the weight-3 entry, so the weight-1 entry
+       got 54.3 % less than its share.
+     - high
+     - A round after the third runs when the one before it capped an entry,
+       up to four such rounds a build. The first round of a class reads a
+       chain of its eligible entries that pass 1 links, which pays for the
+       later rounds within the build bound.
+     - ``dba_surplus_chain``, ``unit_pass_budget`` (build time, three builds)
+   * - D23
+     - Found on the first draft of the D22 fix, which went on only after a
+       filled record. Six entries of one class in the minimum build at
+       65,535 words, weights 1 and 1 without credit limits and 255, 128, 64
+       and 32 whose maximum rate and bucket are 6,000 to 16,000 words. The
+       third round capped the weight-64 entry by its credit, no fourth round
+       ran, and the fill pass gave the first weight-1 entry 15,938 words a
+       map against 1,212 for the second.
+     - high
+     - Any entry held below its want by demand, credit or record size counts
+       as capped and brings another round.
+     - ``dba_soak``, ``dba_over_grant`` (maps with rounds after the third,
+       against the reference model)
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the
