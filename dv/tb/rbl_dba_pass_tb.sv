@@ -7,7 +7,7 @@
 // the tables into a plain sequential model of pass 1 and the surplus
 // classes, written from the specification, and after the build we compare
 // every state and report entry, the event counts and the number of surplus
-// passes, seen as config reads (one per entry and pass). Between builds we
+// passes, seen as config reads (one per entry visited). Between builds we
 // stand in for layout (G grows by the payload, per-map fields clear) and
 // change configs, reports, ONU states and build values at random.
 module rbl_dba_pass_tb
@@ -183,6 +183,9 @@ module rbl_dba_pass_tb
   int      m_shortfalls;
   int      m_cuts;
   int      m_surplus_reads;
+  int      m_late_rounds;
+  int      m_class_rounds       [NUM_CLASSES];
+  bit      m_class_fill         [NUM_CLASSES];
 
   // What the model saw, so a test can show it reached its cases
   int      seen_fill_passes;
@@ -261,6 +264,11 @@ module rbl_dba_pass_tb
     m_shortfalls = 0;
     m_cuts = 0;
     m_surplus_reads = 0;
+    m_late_rounds = 0;
+    foreach (m_class_rounds[c]) begin
+      m_class_rounds[c] = 0;
+      m_class_fill[c]   = 0;
+    end
     foreach (onu_seen[u]) begin
       onu_seen[u]   = 0;
       onu_record[u] = 0;
@@ -390,46 +398,53 @@ module rbl_dba_pass_tb
       end
     end
 
-    // Surplus, one class after the other: a share round over the table, up
-    // to two more over the entries that can still take words, then the fill
-    // pass over what the last round listed
+    // Surplus, one class after the other: a share round over the class's
+    // eligible entries, more rounds over the entries that can still take
+    // words, then the fill pass over what the last round listed
     for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
       longint share;
       int list[$];
       int next_list[$];
       longint list_weight;
       bit demand_met = 0;
+      bit capped;
+      bit fill = 0;
       if (weight_sum[cls-1] == 0) continue;
       share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
       if (reserve[cls-1] > 0) seen_reserved_shares++;
       list.delete();
-      for (int k = 0; k < NUM_ALLOC; k++) list.push_back((rot + k) % NUM_ALLOC);
-      for (int round = 0; round < 4; round++) begin
-        bit fill = round == 3;
+      for (int k = 0; k < NUM_ALLOC; k++) begin
+        if (m_eligible((rot + k) % NUM_ALLOC, cls)) list.push_back((rot + k) % NUM_ALLOC);
+      end
+      for (int round = 0; round < 8; round++) begin
         if (round > 0) begin
           if (!(free > 0 && list.size() > 0)) begin
             if (free > 0 && demand_met) seen_fills_ruled_out++;
             break;
           end
+          if (round >= 3 && !(capped && m_late_rounds < 4)) fill = 1;
           if (fill) begin
             seen_fill_passes++;
+            m_class_fill[cls-1] = 1;
           end else begin
             share = (free << 16) / list_weight;
             seen_extra_rounds++;
+            if (round >= 3) m_late_rounds++;
           end
         end else begin
           seen_share_passes++;
         end
+        if (!fill) m_class_rounds[cls-1]++;
         m_surplus_reads += list.size();
         next_list.delete();
         list_weight = 0;
+        capped = 0;
         foreach (list[k]) begin
           int e = list[k];
           config_t c = m_cfg[e];
           onu_state_t o = onu_mem[c.onu];
           state_t s = m_state[e];
           longint want, lim, fixed_cost, g;
-          if (!m_eligible(e, cls)) continue;
           if (!fill) begin
             longint q = longint'(c.weight) * share + s.share_rem;
             want = q >> 16;
@@ -456,6 +471,7 @@ module rbl_dba_pass_tb
             // Demand met with credit to spare takes the entry off the list
             if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
             if (!fill && g == lim && g < s.demand && g < s.max_credit) seen_room_caps++;
+            if (!fill && g < want && (s.demand < want || s.max_credit < want || lim < want)) capped = 1;
             seen_surplus_grants++;
             s.payload = GRANT_W'(s.payload + g);
             free -= fixed_cost + g;
@@ -475,7 +491,8 @@ module rbl_dba_pass_tb
             list_weight += c.weight;
           end
         end
-        if (!fill) list = next_list;
+        if (fill) break;
+        list = next_list;
       end
     end
   endfunction
@@ -652,6 +669,57 @@ module rbl_dba_pass_tb
     if (chance(30)) random_build_cfg();
   endfunction
 
+  // Most entries go to the non-assured class, and entries 0 to 3 keep one in
+  // each other class. All records but four are taken before the build, and
+  // pass 1 makes those for four entries of the class with a fixed word, so
+  // the rest are refused and stay listed. The credit of the four runs out in
+  // rounds 3, 4, 5 and 6 in turn, half a want into the round, which leaves
+  // margin for the few words a round that free loses to them.
+  function automatic void round_limit_class();
+    int candidates[$];
+    int limited[4];
+    longint others = 0;
+    longint limited_weight;
+    longint want;
+    longint free_words = longint'(build_cfg.frame_words) - 4;
+
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      int cls = e < NUM_CLASSES - 1 ? e + 2 : (chance(75) ? 1 : pick(2, NUM_CLASSES));
+      if (int'(cfg_mem[e].surplus_class) != cls || cfg_mem[e].fixed_words != 0) begin
+        cfg_mem[e].surplus_class = surplus_class_e'(cls);
+        cfg_mem[e].fixed_words = '0;
+        new_mem[e] = 1'b1;
+      end
+      if (cls == 1) candidates.push_back(e);
+    end
+    candidates.shuffle();
+    for (int k = 0; k < 4; k++) limited[k] = candidates[k];
+    foreach (candidates[k]) if (k >= 4) others += cfg_mem[candidates[k]].weight;
+
+    // About 64 words a round for each of the four
+    limited_weight = (64 * others + free_words - 257) / (free_words - 256);
+    if (limited_weight < 1) limited_weight = 1;
+    if (limited_weight > 255) limited_weight = 255;
+    want = limited_weight * free_words / (others + 4 * limited_weight);
+    for (int k = 0; k < 4; k++) begin
+      config_t c = cfg_mem[limited[k]];
+      longint credit = (5 + 2 * k) * want / 2;
+      c.weight = WEIGHT_W'(limited_weight);
+      c.fixed_words = GRANT_W'(1);
+      c.service_interval = '0;
+      c.max_rate = CREDIT_W'(credit + 1);
+      c.max_bucket = CREDIT_W'(credit + 1);
+      cfg_mem[limited[k]] = c;
+      new_mem[limited[k]] = 1'b1;
+    end
+
+    // Pass 1 wants no other record
+    for (int u = 0; u < NUM_ONU; u++) begin
+      onu_mem[u].fwi = 1'b0;
+      onu_mem[u].ploamu = 1'b0;
+    end
+  endfunction
+
   // The non-assured class reports small queues only, so its share pass can
   // meet every demand and leave words over. Its fill pass must then be
   // skipped. It is the first class served, so it sees the most free words.
@@ -707,6 +775,11 @@ module rbl_dba_pass_tb
   int pass1_cycles_worst;
   int surplus_cycles_worst;
   int build_cycles_worst;
+  int late_rounds_worst;
+  int seen_late_round_builds;
+  int seen_round_limit_builds;
+  int seen_long_limit_builds;
+  bit limit_build;
 
   task automatic wait_done(input bit surplus, output int cycles);
     cycles = 0;
@@ -726,9 +799,10 @@ module rbl_dba_pass_tb
     int gap;
 
     free_start = build_cfg.frame_words;
-    if (chance(30)) free_start = pick(0, free_start);
+    if (!limit_build && chance(30)) free_start = pick(0, free_start);
     records_start = 0;
     if (mix == MIX_RECORDS) records_start = pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
+    else if (limit_build) records_start = MAP_RECORDS - 4;
     else if (mix == MIX_BUDGET && build_number % 2 == 1) records_start = MAP_RECORDS;
     else if (chance(20)) records_start = pick(0, 8);
 
@@ -813,6 +887,17 @@ module rbl_dba_pass_tb
     seen_shortfalls += m_shortfalls;
     seen_cuts += m_cuts;
 
+    if (m_late_rounds > 0) seen_late_round_builds++;
+    if (m_late_rounds > late_rounds_worst) late_rounds_worst = m_late_rounds;
+    if (m_late_rounds == 4) seen_round_limit_builds++;
+    if (limit_build && m_late_rounds == 4 && m_class_rounds[0] == 7) begin
+      bit others_full = 1;
+      for (int c = 1; c < NUM_CLASSES; c++) begin
+        if (m_class_rounds[c] != 3 || !m_class_fill[c]) others_full = 0;
+      end
+      if (others_full) seen_long_limit_builds++;
+    end
+
     if (pass1_cycles > pass1_cycles_worst) pass1_cycles_worst = pass1_cycles;
     if (surplus_cycles > surplus_cycles_worst) surplus_cycles_worst = surplus_cycles;
     if (pass1_cycles + surplus_cycles > build_cycles_worst) begin
@@ -841,13 +926,14 @@ module rbl_dba_pass_tb
         tb_fail("no such test");
       end
     endcase
-    builds = mix == MIX_BUDGET ? 6 : (NUM_ALLOC >= 1024 ? 12 : 30);
+    builds = mix == MIX_BUDGET ? 8 : (NUM_ALLOC >= 1024 ? 12 : 30);
 
     rst_n = 1'b0;
     build_start = 1'b0;
     pass1_start = 1'b0;
     surplus_start = 1'b0;
     counting = 1'b0;
+    limit_build = 1'b0;
     free_init = '0;
     records_init = '0;
     rotation = '0;
@@ -862,6 +948,9 @@ module rbl_dba_pass_tb
     for (int b = 0; b < builds; b++) begin
       bit abort;
       abort = mix == MIX_RANDOM && b > 0 && chance(8);
+      // Every fourth budget build runs the round limit over a long list
+      limit_build = mix == MIX_BUDGET && build_number % 4 == 3;
+      if (limit_build) round_limit_class();
       run_build(abort);
       if (abort) aborts++;
       stand_in_layout();
@@ -877,6 +966,10 @@ module rbl_dba_pass_tb
     metric("pass_cycles_worst", $sformatf("%0d", build_cycles_worst));
     metric("share_passes", $sformatf("%0d", seen_share_passes));
     metric("extra_share_rounds", $sformatf("%0d", seen_extra_rounds));
+    metric("builds_with_round_after_third", $sformatf("%0d", seen_late_round_builds));
+    metric("rounds_after_third_worst", $sformatf("%0d", late_rounds_worst));
+    metric("builds_at_round_limit", $sformatf("%0d", seen_round_limit_builds));
+    metric("long_list_limit_builds", $sformatf("%0d", seen_long_limit_builds));
     metric("record_room_caps", $sformatf("%0d", seen_room_caps));
     metric("fill_passes", $sformatf("%0d", seen_fill_passes));
     metric("fills_ruled_out", $sformatf("%0d", seen_fills_ruled_out));
@@ -908,14 +1001,19 @@ module rbl_dba_pass_tb
     if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen_fills_ruled_out == 0) begin
       tb_fail("no fill pass ruled out by met demand");
     end
-    // With the record count full every entry is cut and stays listed, so each
-    // class runs its table round and three list passes over all its entries
-    if (mix == MIX_BUDGET && surplus_cycles_worst < 16 * NUM_ALLOC) begin
+    // With the record count full every entry is refused and stays listed, so
+    // each class reads all its entries in three rounds and the fill pass, at
+    // one config read every other cycle. The round limit adds four rounds.
+    if (mix == MIX_BUDGET && surplus_cycles_worst < 8 * NUM_ALLOC) begin
       tb_fail($sformatf("budget test ran only %0d surplus cycles", surplus_cycles_worst));
     end
+    if (mix == MIX_BUDGET && seen_long_limit_builds == 0) begin
+      tb_fail("no build ran four rounds after a third over a long list");
+    end
 
-    // Our part of the build: pass 1, five table rounds, list passes over at
-    // most every entry three times, and fifteen divides
+    // Our part of the build: pass 1, each entry read in its class's first
+    // round, up to three list passes of every class, four rounds after a
+    // third and nineteen divides
     if (build_cycles_worst > 22 * NUM_ALLOC + 256) begin
       tb_fail($sformatf("passes took %0d cycles", build_cycles_worst));
     end
