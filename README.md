@@ -189,8 +189,9 @@ and the power state of every ONU. It runs on one 622.08 MHz clock.
 - The whole map of every frame from fixed, assured and surplus contracts:
   fixed words every service interval, assured words up to demand and credit,
   and five surplus classes in strict priority, each divided by weight through
-  a serial divider in up to three share rounds, so that what an entry cannot
-  take goes to the others by weight, with a carried remainder and a fill pass.
+  a serial divider in share rounds that go on while a round caps an entry (up
+  to four rounds after a third in a build), so that what an entry cannot take
+  goes to the others by weight, with a carried remainder and a fill pass.
 - Demand accounting on 24-bit grant counters with per-map snapshots, a report
   window of 2 to 7 maps, stale-report checks and a report FIFO of
   `2 * MAP_RECORDS + 64` that takes one report a cycle.
@@ -235,17 +236,17 @@ in the team simulator unless the table says otherwise.
 
 | Target | Measured | Make target, test |
 |---|---|---|
-| Every map holds exactly the reference model's beats | every beat of every map checked in 128 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
+| Every map holds exactly the reference model's beats | every beat of every map checked in 133 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
 | Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
 | Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
-| Surplus shares within 5 % of weight over 256 maps | worst 0.09 % (minimum), 0.37 % (default), 3.14 % (maximum) under saturation; 0.04 % in every build for a class whose two heaviest shares pass the 14-bit record size | `make test`, `dba_surplus_saturation`, `dba_surplus_capped` |
+| Surplus shares within 5 % of weight over 256 maps | worst 0.09 % (minimum), 0.37 % (default), 3.14 % (maximum) under saturation; 0.04 % in every build for a class whose two heaviest shares pass the 14-bit record size, and 0.01 % in every build for a class whose first three records fill one after the other | `make test`, `dba_surplus_saturation`, `dba_surplus_capped`, `dba_surplus_chain` |
 | No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds | `make test`, `dba_surplus_saturation` |
-| Build time within `24 * NUM_ALLOC + 512` cycles | worst 1,183 of 2,050 (minimum), 4,060 of 6,658 (default), 14,874 of 25,090 (maximum) in `dba_soak`, and 1,220 of 2,048 and 15,024 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 582 of 2,050 (minimum), 1,605 of 6,658 (default), 5,223 of 25,090 (maximum) in `dba_soak`, and 646 of 2,048 and 5,438 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset (a1m20) | `make mutants` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 32,114 cells, 8,745 registers, 14,045.4 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 157.0 ps to spare by the synthesis tool's layout estimate, −104.3 ps worst and −521.3 ps total before repair, from the report sequence input to the report FIFO's RAM | `make synth-dba` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,516 cells, 11,020 registers, 15,150.3 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 165.5 ps to spare by the synthesis tool's layout estimate, −175.8 ps worst and −2,146.0 ps total before repair, from the APB enable input to the event counters | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
 soon as a map has been read in the long tests, instead of every 77,760, to
@@ -255,7 +256,8 @@ keep the runs short.
 
 | Item | Status |
 |---|---|
-| Longest build not measured at the top level | The longest surplus comes with a full record count, which keeps every entry listed through all three share rounds and the fill pass. The pass unit's bench measures 1,620 cycles for pass 1 and the surplus in the minimum build, and the whole build is estimated at about 1,780 of its 2,048 cycles. No top-level test reaches that case. |
-| Surplus share with many capped entries | Three share rounds divide what capped entries leave by weight, and the fill pass gives what is still left to the listed entries in list order. A class in which a fourth entry would also pass its record size after the third round leaves that excess to the fill pass, so such a weight set could still cross 5 %. The worst measured share error is 3.14 % (maximum build, `dba_surplus_saturation`). |
+| Longest build not measured at the top level | The longest passes come with a full record count, which keeps every refused entry listed through every round, together with the build's four rounds after a third over a long list. The pass unit's bench measures pass 1 and the surplus at 1,536 (minimum), 4,663 (default) and 17,038 (maximum) cycles in `unit_pass_budget`, within its limit of `22 * NUM_ALLOC + 256`, which leaves `2 * NUM_ALLOC + 256` cycles of the bound for the directed step, the layout walk and publication. No top-level test reaches that case. |
+| Surplus share with many capped entries | A build runs at most four share rounds after a third, in all classes together. When only the record size caps shares in a build, as under saturation, at most four records of a map fill and the four rounds are always enough. A build in which demand or credit caps entries in more than four rounds after a third leaves what the last of them could not take to the fill pass, which gives it to the listed entries in list order, so such a class could cross 5 %. This follows from the specification's rules. No test reaches it. |
+| Last entry of a first round at tight capacity | The design review worked a case through the specification's rules that no test runs: many weight-1 entries on their own ONUs with capacity that covers each burst overhead and about 20 words more. The carried remainders let the first round ask for more than the class's share, so the last entry visited finds less than its burst overhead left and is refused. Because the first round starts at the first entry at or after `m mod NUM_ALLOC`, a class whose entries sit low in the table starts at the same entry in most maps, so the same entry goes without surplus in most maps, against the specification's Targets. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
