@@ -259,5 +259,6 @@ keep the runs short.
 | Longest build not measured at the top level | The longest passes come with a full record count, which keeps every refused entry listed through every round, together with the build's four rounds after a third over a long list. The pass unit's bench measures pass 1 and the surplus at 1,536 (minimum), 4,663 (default) and 17,038 (maximum) cycles in `unit_pass_budget`, within its limit of `22 * NUM_ALLOC + 256`, which leaves `2 * NUM_ALLOC + 256` cycles of the bound for the directed step, the layout walk and publication. No top-level test reaches that case. |
 | Surplus share with many capped entries | A build runs at most four share rounds after a third, in all classes together. When only the record size caps shares in a build, as under saturation, at most four records of a map fill and the four rounds are always enough. A build in which demand or credit caps entries in more than four rounds after a third leaves what the last of them could not take to the fill pass, which gives it to the listed entries in list order, so such a class could cross 5 %. This follows from the specification's rules. No test reaches it. |
 | Last entry of a first round at tight capacity | The design review worked a case through the specification's rules that no test runs: many weight-1 entries on their own ONUs with capacity that covers each burst overhead and about 20 words more. The carried remainders let the first round ask for more than the class's share, so the last entry visited finds less than its burst overhead left and is refused. Because the first round starts at the first entry at or after `m mod NUM_ALLOC`, a class whose entries sit low in the table starts at the same entry in most maps, so the same entry goes without surplus in most maps, against the specification's Targets. |
+| Pass bench saturate mix in the open simulator | `unit_pass_saturate` in the maximum build with seed 3 fails under `make test SIM=verilator`, and stands in the block's known-issues list for that simulator. Its random stimulus there holds no share to the record size in its 12 builds, so the bench's own check that the mix reached that case fails. Every table and count matched the bench's model. The team simulator's run, which `make test` uses by default, reaches the case and passes. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
