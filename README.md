@@ -152,7 +152,7 @@ them without failing.
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Snapshot crossing at a 30 % slow main clock | `pair_snapshot_crossing` fails against the reference model in its 30 % slow round. The first frame sync after the wake comes 37,649 main cycles (0.69 of a frame in true time) after the last predicted frame start, the design strobes on it, and the model, which counts the half frame in main cycles, does not. The specification gives the relock rule only for a main clock within 100 ppm, so neither side is shown wrong. |
 | Ratio with only short receiver-off intervals | The wake correction is made only over 32 ticks or more. Where every receiver-off interval is shorter and ends at its first in-sync strobe, with no ordinary update between, the ratio is never updated, so under 1 ppm/s of wander it drifts until an ordinary update or a longer interval comes. Found by reasoning; no test reaches it. |
-| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. It is not met. `.ci/run` on a clean clone of this main, on eight otherwise idle cores and with an empty HOME, took 35 minutes 11 seconds and 244 CPU-minutes: lint 10 s, design check under 1 s, `make test` 977 s, `make coverage` 888 s, proofs 59 s and mutants 169 s. It was not run held to two cores this time. The CPU time alone puts such a run at about two hours. Most of it is the team simulator's `make test` (about 6,700 CPU-seconds) and the open simulator's coverage list (about 6,900), both dominated by the long sleep runs. |
+| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. `.ci/run` on clean clones with an empty HOME passed in 17 minutes 49 seconds on eight cores (lint 5 s, design check under 1 s, `make test` 507 s, `make coverage` 441 s, proofs 38 s, mutants 72 s) and in 55 minutes 3 seconds held to two (lint 9 s, `make test` 1,594 s, `make coverage` 1,468 s, proofs 65 s, mutants 161 s), about 110 CPU-minutes each. The totals meet both aims. The controller's part was not timed apart from the allocation engine's, so that aim is not shown. Most of the time is the team simulator's `make test` and the open simulator's coverage list, both dominated by the long sleep runs. |
 
 ## Rubellite-DBA
 
