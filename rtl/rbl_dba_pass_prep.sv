@@ -475,8 +475,8 @@ module rbl_dba_pass_prep
   assign demand_floor = (p4_state.demand > OCC_W'(p4_fixed_limit)) ? p4_state.demand :
       OCC_W'(p4_fixed_limit);
   assign assured_top = SUM_W'(p4_fixed_limit) + SUM_W'(p4_state.assured_credit);
-  assign grant_top = (p4_want > OCC_W'(p4_demand_limit)) ? p4_demand_limit : p4_want[CREDIT_W-1:0];
   assign capped = p4_want > OCC_W'(p4_demand_limit);
+  assign grant_top = capped ? p4_demand_limit : p4_want[CREDIT_W-1:0];
 
   logic                           p5_valid;
   logic                           p5_pass1;
