@@ -223,12 +223,17 @@ its state is left as it is. For an active entry ``e`` of ONU ``u``:
 
 A record of an entry keeps the DBRu flag of step 3 for the whole map. Pass 1
 also forms, for each surplus class, the sum of the weights of its eligible
-entries, and the class's burst reserve: the sum, over every ONU that has an
-eligible entry of the class and no record after pass 1, of the overhead of its
-profile plus the PLOAMu words when PLOAMu is pending. Each such ONU is counted
-once per class. An entry is eligible for surplus when it is active, its ONU is not in
+entries. An entry is eligible for surplus when it is active, its ONU is not in
 low power, its class is not ``CLASS_NONE``, its weight is not 0, and after
 pass 1 both its remaining demand and ``MC`` are above 0.
+
+The burst reserve of a class is, at every point of the build after pass 1,
+the sum of the burst costs of the ONUs that have an eligible entry of the
+class and no record yet. An ONU's burst cost is the overhead of its profile
+plus the PLOAMu words when PLOAMu is pending, and each ONU is counted once
+per class. Pass 1 forms the reserves as it goes, and the ONU's first record,
+in pass 1 or in any surplus pass of any class, takes its cost out of the
+reserve of every class that counts it.
 
 Surplus
 ~~~~~~~
@@ -249,53 +254,89 @@ entries in visit order and the sum ``W'`` of their weights. The list is held
 in a RAM of the pass unit with its own read and write ports, so it takes no
 table slot. Pass 1 also links the eligible entries of each class in table
 order in a second RAM of the pass unit, and keeps for each class its first and
-last linked entry, their count and the first one at or after entry
-``m mod NUM_ALLOC``, so the first round reads only the entries of its class.
+last linked entry, their count ``N`` and the first one at or after the
+class's start point, so the first round reads only the entries of its class.
+
+Each class has a start point, an entry number kept from map to map. Reset sets
+it to 0. When a class begins its first share round, its start point becomes
+the entry after the one that round visits first (0 after entry
+``NUM_ALLOC - 1``), so the first round of the next map begins one eligible
+entry further on.
+
 For a class with weight sum ``W``:
 
 1. Share. A serial divider gives
-   ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` taken
-   when the class begins and the reserve of the class from pass 1. The
-   reserve keeps the shares from spending the overhead that the class's new
-   bursts will cost, so the last entries visited are not starved.
+   ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` and the
+   class's reserve taken when the class begins.
 2. First share round. The eligible entries of the class are visited in table
-   order, starting at the first one at or after entry ``m mod NUM_ALLOC`` (at
+   order, starting at the first one at or after the class's start point (at
    the first of the class when there is none) and wrapping round. Each one
-   computes ``q = weight * share + rem``, wants ``floor(q / 2^16)`` words and
-   keeps ``rem = q mod 2^16``. The remainder is
-   updated at every visit, also when the grant is 0 or refused. After its
-   grant each entry that can still take words is appended to the list and its
-   weight is added to ``W'``.
+   computes ``q = weight * share + rem`` and wants ``max(floor(q / 2^16), 1)``
+   words. The round holds back, at each entry, the class's reserve as it then
+   stands and one word for each entry that the round visits after this one:
+   ``hold = reserve + (N - 1 - k)`` for the entry visited ``k``-th, counted
+   from 0. An entry whose ONU has no record yet has its own burst cost in the
+   reserve, so its grant (below) is capped by ``free - hold`` in place of
+   ``free - fixed cost``. After its grant each entry that can still take words
+   is appended to the list and its weight is added to ``W'``.
 3. Later share rounds. The second and the third round run when ``free > 0``
    and the list is not empty after the previous round. A fourth or later round
    runs under the same condition only when the previous round capped an entry
    and fewer than four rounds after a third have run in this build, in any
    class. An entry is capped when it is granted words and its grant is below
    its want, because its demand, ``MC`` or ``lim`` is below it (a grant held
-   by ``free`` leaves no capacity for another round). Each round starts from an
-   empty list and ``W' = 0``. The divider gives
+   by capacity leaves no capacity for another round). Each round starts from
+   an empty list and ``W' = 0``. The divider gives
    ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free`` as the previous
-   round left them (no reserve). The entries of the previous
-   round's list are visited in list order with the arithmetic of step 2,
-   ``rem`` included, and each one that can still take words after its grant
-   is appended to the new list.
+   round left them (no reserve). The entries of the previous round's list are
+   visited in list order. Each one computes ``q`` as in step 2 and wants
+   ``floor(q / 2^16)`` words, and each one that can still take words after its
+   grant is appended to the new list.
 4. Fill pass, when ``free > 0`` and the list is not empty after the last
    share round. The entries of the list are visited in list order. Each wants
    its remaining demand, ``rem`` is unchanged, and the list is not rebuilt.
 
 In every round and in the fill pass an entry's grant is
-``g = min(want, demand, MC, free - fixed cost, lim)`` with
-``lim = 16,383 - dbru_words(if due) - payload``. The fixed cost is 0 when the
-entry already has a record in this map, and otherwise as in pass 1 (DBRu
-words are never due here, because a due DBRu already made a record). A new
-record needs a free record (otherwise ``CNT_RECORD_CUT`` counts and nothing is
-granted; the count is made once a visit and only when ``g`` would be above
-0) and a fixed cost of at most ``free``. When ``g > 0`` the grant is made: the
-payload, ``free``, ``MC`` and the demand are updated as in pass 1, and a new
-record is counted. An entry that drops out of the list stays out for the rest
-of the map, because its demand, ``MC`` and room only shrink, and the fill pass
-would grant it nothing. An entry refused for want of a record or of capacity
-for its burst overhead stays listed, and it fills no record.
+``g = min(want, demand, MC, cap, lim)`` with
+``lim = 16,383 - dbru_words(if due) - payload``. The capacity ``cap`` is
+``max(free - hold, 0)`` in the first share round and ``free - fixed cost``
+otherwise. The fixed cost is 0 when the entry already has a record in this
+map, and otherwise as in pass 1 (DBRu words are never due here, because a due
+DBRu already made a record). A new record needs a free record (otherwise
+``CNT_RECORD_CUT`` counts and nothing is granted; the count is made once a
+visit and only when ``g`` would be above 0) and a fixed cost of at most
+``free``. When ``g > 0`` the grant is made: the payload, ``free``, ``MC`` and
+the demand are updated as in pass 1, and a new record is counted. An entry
+that drops out of the list stays out for the rest of the map, because its
+demand, ``MC`` and room only shrink, and the fill pass would grant it nothing.
+An entry refused for want of a record or of capacity for its burst overhead
+stays listed, and it fills no record.
+
+In a share round each entry's remainder is updated at every visit, also when
+the grant is 0 or refused. It becomes ``q mod 2^16``, except when the
+capacity holds the grant below ``min(want, demand, MC, lim)``: then it becomes
+``2^16 - 1``, so the entry carries up to a word of what it was owed into its
+next visit instead of losing it.
+
+The hold keeps the entries visited first, whose wants the carried remainders
+can raise above their share, from spending the burst cost or the word of an
+entry that the round visits later. When ``free - reserve`` at the start of
+the first round is at least ``N``, every entry of the class that has room and
+a free record is granted at least one word in that round. The start point
+moves the entry visited last, whose grant the hold cuts first, from map to
+map, and the carried remainder gives back what a cut entry was owed. An entry
+whose share comes to less than a word still wants one word in the first round,
+so at a capacity close to one word for each entry the low weights take more
+than their proportion.
+
+For example, take twelve weight-1 entries of one class on their own ONUs,
+with a 64-word overhead each and ``FRAME_WORDS`` 789, so ``free - reserve`` is
+21 words and the share 1.75 words. In a map where every remainder carried in
+is at least a quarter of a word, each entry wants 2 words. The first nine
+entries visited take 2 words each, and each of the last three finds
+``free - hold`` at 1 word, takes 1 and carries just under a word into the next
+map. Every entry has a record in every map, and over the maps each entry
+averages about 1.75 words.
 
 A record is filled when an entry's want is above its ``lim`` and it is granted
 the whole ``lim``. A filled record holds 16,383 words and a frame at most
