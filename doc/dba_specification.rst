@@ -284,8 +284,9 @@ For a class with weight sum ``W``:
    runs under the same condition only when the previous round capped an entry
    and fewer than four rounds after a third have run in this build, in any
    class. An entry is capped when it is granted words and its grant is below
-   its want, because its demand, ``MC`` or ``lim`` is below it (a grant held
-   by capacity leaves no capacity for another round). Each round starts from
+   its want because its demand, ``MC`` or ``lim`` is, and capacity did not
+   hold it lower (a grant held by capacity in a later round leaves no
+   capacity for another round). Each round starts from
    an empty list and ``W' = 0``. The divider gives
    ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free`` as the previous
    round left them (no reserve). The entries of the previous round's list are
@@ -314,9 +315,9 @@ stays listed, and it fills no record.
 
 In a share round each entry's remainder is updated at every visit, also when
 the grant is 0 or refused. It becomes ``q mod 2^16``, except when the
-capacity holds the grant below ``min(want, demand, MC, lim)``: then it becomes
-``2^16 - 1``, so the entry carries up to a word of what it was owed into its
-next visit instead of losing it.
+capacity holds the grant below ``min(want, demand, MC, lim)``, whether or not
+a record is free: then it becomes ``2^16 - 1``, so the entry carries up to a
+word of what it was owed into its next visit instead of losing it.
 
 The hold keeps the entries visited first, whose wants the carried remainders
 can raise above their share, from spending the burst cost or the word of an
