@@ -261,7 +261,7 @@ Each class has a start point, an entry number kept from map to map. Reset sets
 it to 0. When a class begins its first share round, its start point becomes
 the entry after the one that round visits first (0 after entry
 ``NUM_ALLOC - 1``), so the first round of the next map begins one eligible
-entry further on.
+entry further on. A class that takes no pass keeps its start point.
 
 For a class with weight sum ``W``:
 
