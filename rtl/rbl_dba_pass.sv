@@ -4,9 +4,11 @@
 // updated, so each entry sees every earlier entry's grant in visit order, and
 // the state is written back in slot B. For each surplus class a serial divider
 // forms the share, the first round follows the chain of eligible entries that
-// pass 1 linked, and later rounds and the fill pass visit the list of entries
-// that could still take words. A round after the third runs only when the one
-// before it capped an entry, and at most four such rounds run in a build.
+// pass 1 linked under a hold of the class's live burst reserve and a word for
+// each entry still to come, and later rounds and the fill pass visit the list
+// of entries that could still take words. A round after the third runs only
+// when the one before it capped an entry, and at most four such rounds run in
+// a build.
 module rbl_dba_pass
   import rbl_dba_pkg::*;
 #(
@@ -67,6 +69,7 @@ module rbl_dba_pass
   localparam int ONU_IDX_W = $clog2(NUM_ONU);
   localparam int COST_W = OVERHEAD_W + 2;
   localparam int RESERVE_W = ONU_IDX_W + COST_W;
+  localparam int HOLD_W = RESERVE_W + 1;
   localparam int FREE_W = WORD_W;
   localparam int CLASS_W = $clog2(NUM_CLASSES);
   localparam logic [CLASS_W-1:0] LAST_CLASS = CLASS_W'(NUM_CLASSES - 1);
@@ -144,6 +147,7 @@ module rbl_dba_pass
   logic               read_valid_r;
   logic               read_pass1_r;
   logic               read_fill_r;
+  logic               read_first_r;
   logic [ALLOC_W-1:0] read_index_r;
 
   always_ff @(posedge i_clk) begin
@@ -158,6 +162,7 @@ module rbl_dba_pass
     if (issue) begin
       read_pass1_r <= phase_r == PHASE_PASS1;
       read_fill_r  <= phase_r == PHASE_FILL;
+      read_first_r <= chain_pass_r;
       read_index_r <= issue_entry;
     end
   end
@@ -170,6 +175,7 @@ module rbl_dba_pass
   logic                           p6_valid;
   logic                           p6_pass1;
   logic                           p6_fill;
+  logic                           p6_first;
   logic           [  ALLOC_W-1:0] p6_index;
   logic           [ONU_IDX_W-1:0] p6_onu;
   state_t                         p6_state;
@@ -202,6 +208,7 @@ module rbl_dba_pass
       .i_valid           (read_valid_r),
       .i_pass1           (read_pass1_r),
       .i_fill            (read_fill_r),
+      .i_first           (read_first_r),
       .i_index           (read_index_r),
       .i_cfg             (i_cfg_rd_data),
       .i_state           (i_state_rd_data),
@@ -217,6 +224,7 @@ module rbl_dba_pass
       .o_valid           (p6_valid),
       .o_pass1           (p6_pass1),
       .o_fill            (p6_fill),
+      .o_first           (p6_first),
       .o_index           (p6_index),
       .o_onu             (p6_onu),
       .o_state           (p6_state),
@@ -277,15 +285,50 @@ module rbl_dba_pass
   assign free_after_cost = onu_has_record ? free_after_next : free_after_first;
   assign fits = !free_after_cost[FREE_W];
 
+  // First share round: capacity above the hold
+  logic [HOLD_W-1:0] hold_r;
+  logic [  HOLD_W:0] hold_gap;
+  logic              clear_of_hold;
+  logic [FREE_W-1:0] hold_less_cost;
+  logic [HOLD_W-1:0] hold_spent;
+  logic [HOLD_W-1:0] hold_kept;
+  logic [FREE_W-1:0] avail;
+
+  assign hold_gap = (HOLD_W + 1)'(free_r) - (HOLD_W + 1)'(hold_r);
+  assign clear_of_hold = !hold_gap[HOLD_W];
+
+  // A surplus entry's fixed cost is its ONU's burst cost or nothing. The
+  // next hold, with and without a record made, is formed here so that the
+  // second cycle only picks one.
+  assign hold_less_cost = onu_has_record ? hold_r[FREE_W-1:0] :
+      hold_r[FREE_W-1:0] - FREE_W'(p6_cost_first);
+  assign hold_kept = hold_r - 1'b1;
+  assign hold_spent = onu_has_record ? hold_kept : hold_r - HOLD_W'(p6_cost_first) - 1'b1;
+
+  // An entry whose ONU has no record carries its burst cost inside the hold,
+  // so a grant under the hold always leaves room for the fixed cost
+  always_comb begin
+    if (p6_first) begin
+      avail = clear_of_hold ? hold_gap[FREE_W-1:0] : '0;
+    end else begin
+      avail = fits ? free_after_cost[FREE_W-1:0] : '0;
+    end
+  end
+
   logic                           d1_valid;
   logic                           d1_pass1;
   logic                           d1_fill;
+  logic                           d1_first;
   logic           [  ALLOC_W-1:0] d1_index;
   logic           [ONU_IDX_W-1:0] d1_onu;
   state_t                         d1_state;
   logic           [  GRANT_W-1:0] d1_target;
   logic           [  GRANT_W-1:0] d1_fixed_limit;
   logic           [   FREE_W-1:0] d1_avail;
+  logic           [   FREE_W-1:0] d1_free_base;
+  logic           [   FREE_W-1:0] d1_hold_left;
+  logic           [   HOLD_W-1:0] d1_hold_spent;
+  logic           [   HOLD_W-1:0] d1_hold_kept;
   logic                           d1_fits;
   logic           [   COST_W-1:0] d1_fixed_cost;
   logic           [   COST_W-1:0] d1_onu_cost;
@@ -310,18 +353,30 @@ module rbl_dba_pass
     end
   end
 
+  // Classes that count the deciding entry's ONU in their reserve, read by
+  // the class sums at the same lookup. Pass 1 leaves them fixed, so no
+  // surplus entry needs them forwarded.
+  logic [NUM_CLASSES-1:0] lookup_held;
+  logic [NUM_CLASSES-1:0] d1_held;
+
   // A record is wanted for a due DBRu, or at the ONU's first active entry
   // for PLOAMu or FWI
   always_ff @(posedge i_clk) begin
     if (p6_valid) begin
       d1_pass1 <= p6_pass1;
       d1_fill <= p6_fill;
+      d1_first <= p6_first;
       d1_index <= p6_index;
       d1_onu <= p6_onu;
       d1_state <= p6_state;
       d1_target <= p6_target;
       d1_fixed_limit <= p6_fixed_limit;
-      d1_avail <= fits ? free_after_cost[FREE_W-1:0] : '0;
+      d1_avail <= avail;
+      d1_free_base <= free_after_cost[FREE_W-1:0];
+      d1_hold_left <= hold_less_cost;
+      d1_hold_spent <= hold_spent;
+      d1_hold_kept <= hold_kept;
+      d1_held <= lookup_held;
       d1_fits <= fits;
       d1_fixed_cost <= onu_has_record ? p6_cost_next : p6_cost_first;
       d1_onu_cost <= p6_onu_cost;
@@ -344,6 +399,7 @@ module rbl_dba_pass
   // Decision, cycle 2: grant = min(target, avail), record, running values
 
   logic [   FREE_W:0] spare;
+  logic [ FREE_W-1:0] rest;
   logic               short;
   logic [GRANT_W-1:0] grant;
   logic [ FREE_W-1:0] free_left;
@@ -357,7 +413,11 @@ module rbl_dba_pass
   assign spare = (FREE_W + 1)'(d1_avail) - (FREE_W + 1)'(d1_target);
   assign short = spare[FREE_W];
   assign grant = short ? d1_avail[GRANT_W-1:0] : d1_target;
-  assign free_left = short ? '0 : spare[FREE_W-1:0];
+
+  // Free after a full grant, and after a short one: all of it went, or in
+  // the first round everything down to the hold, less the fixed cost
+  assign rest = d1_free_base - FREE_W'(d1_target);
+  assign free_left = !short ? rest : d1_first ? d1_hold_left : '0;
   assign needs_record = d1_wanted || (d1_target != '0 && d1_avail != '0);
   assign new_record = !d1_entry_has_record;
   assign cut = needs_record && new_record && d1_full;
@@ -366,7 +426,7 @@ module rbl_dba_pass
       d1_avail[GRANT_W-1:0];
 
   // A share round caps an entry when demand, credit or the record room holds
-  // its grant below its want; a grant held by free leaves free at 0
+  // its grant below its want; a grant held by capacity is not capped
   assign caps_entry = d1_valid && !d1_pass1 && !d1_fill && d1_capped && made && !short;
 
   always_ff @(posedge i_clk) begin
@@ -454,6 +514,10 @@ module rbl_dba_pass
     end
   end
 
+  logic [NUM_CLASSES-1:0] d2_held;
+
+  // An entry that the capacity cut carries a full remainder into its next
+  // visit; the update writes it in share rounds only
   always_ff @(posedge i_clk) begin
     if (d1_valid) begin
       d2_pass1          <= d1_pass1;
@@ -466,12 +530,13 @@ module rbl_dba_pass
       d2_active         <= d1_active;
       d2_low_power      <= d1_low_power;
       d2_eligible       <= d1_eligible;
-      d2_new_rem        <= d1_new_rem;
+      d2_new_rem        <= short ? '1 : d1_new_rem;
       d2_class          <= d1_class;
       d2_weight         <= d1_weight;
       d2_onu            <= d1_onu;
       d2_onu_cost       <= d1_onu_cost;
       d2_onu_had_record <= d1_onu_had_record;
+      d2_held           <= d1_held;
       d2_append         <= !d1_pass1 && !d1_fill && can_take;
     end
   end
@@ -531,24 +596,37 @@ module rbl_dba_pass
       .o_busy              (update_busy)
   );
 
-  // Class weight sums and burst reserves, cleared at build start
+  // Class weight sums and burst reserves, cleared at build start. The held
+  // rows are looked up for the tally in pass 1 and for the decision after
+  // it, which never overlap because pass 1 drains before surplus starts.
+  logic [ONU_IDX_W-1:0] held_lookup_onu;
+  logic                 surplus_record;
+
+  assign held_lookup_onu = (phase_r == PHASE_PASS1 || phase_r == PHASE_PASS1_DRAIN) ?
+      tally_lookup_onu : lookup_onu;
+  assign surplus_record = d2_valid && !d2_pass1 && d2_made && !d2_onu_had_record;
+
   rbl_dba_pass_sums #(
       .NUM_ONU(NUM_ONU)
   ) u_sums (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (i_build_start),
-      .i_lookup_onu  (tally_lookup_onu),
-      .i_valid       (tally_valid),
-      .i_eligible    (tally_eligible),
-      .i_class       (tally_class),
-      .i_weight      (tally_weight),
-      .i_onu         (tally_onu),
-      .i_onu_cost    (tally_onu_cost),
-      .i_first_record(tally_first_record),
-      .i_onu_record  (tally_onu_record),
-      .o_weight_sum  (weight_sum),
-      .o_reserve     (reserve)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_build_start),
+      .i_lookup_onu    (held_lookup_onu),
+      .o_lookup_held   (lookup_held),
+      .i_valid         (tally_valid),
+      .i_eligible      (tally_eligible),
+      .i_class         (tally_class),
+      .i_weight        (tally_weight),
+      .i_onu           (tally_onu),
+      .i_onu_cost      (tally_onu_cost),
+      .i_first_record  (tally_first_record),
+      .i_onu_record    (tally_onu_record),
+      .i_surplus_record(surplus_record),
+      .i_surplus_held  (d2_held),
+      .i_surplus_cost  (d2_onu_cost),
+      .o_weight_sum    (weight_sum),
+      .o_reserve       (reserve)
   );
 
   // ------------------------------------------------------------------------
@@ -675,6 +753,24 @@ module rbl_dba_pass
   always_ff @(posedge i_clk) begin
     if (divide_done) begin
       share_r <= quotient;
+    end
+  end
+
+  // The hold loads when the first round begins, with the class's reserve and
+  // a word for every entry after the first. Each decision of the round then
+  // takes off its word, and on the ONU's first record its burst cost, which
+  // the reserve of this class always counts.
+  logic hold_load;
+
+  assign hold_load = phase_r == PHASE_DIVIDE && divide_done && round_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else if (hold_load) begin
+      hold_r <= HOLD_W'(class_reserve) + HOLD_W'(chain_last);
+    end else if (d1_valid && d1_first) begin
+      hold_r <= made ? d1_hold_spent : d1_hold_kept;
     end
   end
 
@@ -950,6 +1046,71 @@ module rbl_dba_pass
 
   a_surplus_eligible :
   assert property (d1_valid && !d1_pass1 |-> d1_eligible);
+
+  // The reserves are final when a class begins
+  a_reserve_settled :
+  assert property (phase_r == PHASE_CLASS |-> !d2_valid && !surplus_record);
+
+  // Only the first round holds, and a surplus entry's fixed cost is its
+  // ONU's burst cost or nothing
+  a_first_in_chain :
+  assert property (p6_valid && p6_first |-> !p6_pass1 && !p6_fill && round_r == '0);
+
+  a_surplus_cost :
+  assert property (p6_valid && !p6_pass1 |-> p6_cost_next == '0);
+
+  // In the first round an ONU without a record is held by the class, so its
+  // cost is inside the hold and a grant under the hold pays for it
+  logic d1_class_held;
+
+  always_comb begin
+    d1_class_held = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_r == CLASS_W'(c)) begin
+        d1_class_held = d1_held[c];
+      end
+    end
+  end
+
+  a_first_held :
+  assert property (d1_valid && d1_first && !d1_onu_had_record |-> d1_class_held);
+
+  a_hold_covers_cost :
+  assert property (p6_valid && p6_first && !onu_has_record |-> hold_r >= HOLD_W'(p6_cost_first));
+
+  a_hold_fits :
+  assert property (p6_valid && p6_first && clear_of_hold |-> fits);
+
+  // The hold is the live reserve of the class plus a word for each entry
+  // that the round visits after this one
+  logic [ALLOC_W:0] first_visits_r;
+  logic             first_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (hold_load) begin
+      first_visits_r <= '0;
+      first_room_r   <= (HOLD_W + 1)'(free_r) > (HOLD_W + 1)'(class_reserve)
+          + (HOLD_W + 1)'(chain_last);
+    end else if (d1_valid && d1_first) begin
+      first_visits_r <= first_visits_r + 1'b1;
+    end
+  end
+
+  a_hold_live :
+  assert property (d1_valid && d1_first |-> first_visits_r <= (ALLOC_W + 1)'(chain_last)
+      && hold_r == HOLD_W'(class_reserve) + HOLD_W'(chain_last)
+      - HOLD_W'(first_visits_r));
+
+  // A grant never spends the hold
+  a_hold_kept :
+  assert property (d1_valid && d1_first && made |->
+      (HOLD_W + 1)'(grant) + (HOLD_W + 1)'(hold_r) <= (HOLD_W + 1)'(free_r));
+
+  // With free - reserve >= N at the start, every entry of the first round with
+  // room in its record and a free record gets a word at least
+  a_first_word :
+  assert property (d1_valid && d1_first && first_room_r && d1_target != '0
+      && !(new_record && d1_full) |-> made && grant != '0);
 `endif
 
 endmodule

@@ -2,11 +2,11 @@
 // inputs of the grant decision. In pass 1 it resets a new configuration, adds
 // the credits, steps the phases and turns the report into demand, then folds
 // the fixed and assured rules into one target (the grant the entry would get
-// with unlimited capacity). In a surplus pass it forms the share want, caps it
-// by demand, credit and the record size, and tells whether that cap holds the
-// grant below the want and whether a full grant would leave the entry able to
-// take more. Six stages, one entry every two cycles; nothing here depends on
-// an earlier entry.
+// with unlimited capacity). In a surplus pass it forms the share want (at
+// least one word in a class's first round), caps it by demand, credit and the
+// record size, and tells whether that cap holds the grant below the want and
+// whether a full grant would leave the entry able to take more. Six stages,
+// one entry every two cycles; nothing here depends on an earlier entry.
 module rbl_dba_pass_prep
   import rbl_dba_pkg::*;
 #(
@@ -27,6 +27,7 @@ module rbl_dba_pass_prep
     input logic                         i_valid,
     input logic                         i_pass1,
     input logic                         i_fill,
+    input logic                         i_first,
     input logic [$clog2(NUM_ALLOC)-1:0] i_index,
 
     // Read data; Alloc-ID and reserved bits are not used here
@@ -54,6 +55,7 @@ module rbl_dba_pass_prep
     output logic                                   o_valid,
     output logic                                   o_pass1,
     output logic                                   o_fill,
+    output logic                                   o_first,
     output logic           [$clog2(NUM_ALLOC)-1:0] o_index,
     output logic           [  $clog2(NUM_ONU)-1:0] o_onu,
     output state_t                                 o_state,
@@ -90,6 +92,7 @@ module rbl_dba_pass_prep
   logic                  p1_valid;
   logic                  p1_pass1;
   logic                  p1_fill;
+  logic                  p1_first;
   logic    [ALLOC_W-1:0] p1_index;
   /* verilator lint_off UNUSEDSIGNAL */
   config_t               p1_cfg;
@@ -110,6 +113,7 @@ module rbl_dba_pass_prep
     if (i_valid) begin
       p1_pass1  <= i_pass1;
       p1_fill   <= i_fill;
+      p1_first  <= i_first;
       p1_index  <= i_index;
       p1_cfg    <= i_cfg;
       p1_state  <= i_state;
@@ -173,6 +177,7 @@ module rbl_dba_pass_prep
   logic                           p2_valid;
   logic                           p2_pass1;
   logic                           p2_fill;
+  logic                           p2_first;
   logic           [  ALLOC_W-1:0] p2_index;
   logic           [ONU_IDX_W-1:0] p2_onu;
   onu_state_t                     p2_onu_state;
@@ -206,6 +211,7 @@ module rbl_dba_pass_prep
     if (p1_valid) begin
       p2_pass1          <= p1_pass1;
       p2_fill           <= p1_fill;
+      p2_first          <= p1_first;
       p2_index          <= p1_index;
       p2_onu            <= p1_cfg.onu[ONU_IDX_W-1:0];
       p2_onu_state      <= i_onu_state;
@@ -305,6 +311,7 @@ module rbl_dba_pass_prep
   logic                           p3_valid;
   logic                           p3_pass1;
   logic                           p3_fill;
+  logic                           p3_first;
   logic           [  ALLOC_W-1:0] p3_index;
   logic           [ONU_IDX_W-1:0] p3_onu;
   logic                           p3_active;
@@ -339,6 +346,7 @@ module rbl_dba_pass_prep
     if (p2_valid) begin
       p3_pass1           <= p2_pass1;
       p3_fill            <= p2_fill;
+      p3_first           <= p2_first;
       p3_index           <= p2_index;
       p3_onu             <= p2_onu;
       p3_active          <= active;
@@ -371,6 +379,8 @@ module rbl_dba_pass_prep
   logic                entry_has_record;
   logic [  COST_W-1:0] cost_first;
   logic [  COST_W-1:0] cost_next;
+  logic [   OCC_W-1:0] share_want;
+  logic                share_none;
   logic [   OCC_W-1:0] want;
   logic [CREDIT_W-1:0] demand_limit;
 
@@ -384,14 +394,19 @@ module rbl_dba_pass_prep
   assign cost_first = entry_has_record ? '0 : p3_entry_cost + p3_onu_cost;
   assign cost_next = entry_has_record ? '0 : p3_entry_cost;
 
-  // The quotient of q = weight * share + rem never passes 24 bits
-  assign want = p3_fill ? p3_state.demand : p3_product_high + OCC_W'(p3_low_sum[LOW_SUM_W-1:REM_W]);
+  // The quotient of q = weight * share + rem never passes 24 bits. The first
+  // round raises a zero quotient to one word; the zero test looks at the two
+  // addends, so it runs beside the adder rather than after it.
+  assign share_want = p3_product_high + OCC_W'(p3_low_sum[LOW_SUM_W-1:REM_W]);
+  assign share_none = p3_product_high == '0 && p3_low_sum[LOW_SUM_W-1:REM_W] == '0;
+  assign want = p3_fill ? p3_state.demand : share_want | OCC_W'(p3_first && share_none);
   assign demand_limit = (p3_state.demand > OCC_W'(p3_credit_limit)) ? p3_credit_limit :
       p3_state.demand[CREDIT_W-1:0];
 
   logic                           p4_valid;
   logic                           p4_pass1;
   logic                           p4_fill;
+  logic                           p4_first;
   logic           [  ALLOC_W-1:0] p4_index;
   logic           [ONU_IDX_W-1:0] p4_onu;
   logic                           p4_active;
@@ -428,6 +443,7 @@ module rbl_dba_pass_prep
     if (p3_valid) begin
       p4_pass1            <= p3_pass1;
       p4_fill             <= p3_fill;
+      p4_first            <= p3_first;
       p4_index            <= p3_index;
       p4_onu              <= p3_onu;
       p4_active           <= p3_active;
@@ -481,6 +497,7 @@ module rbl_dba_pass_prep
   logic                           p5_valid;
   logic                           p5_pass1;
   logic                           p5_fill;
+  logic                           p5_first;
   logic           [  ALLOC_W-1:0] p5_index;
   logic           [ONU_IDX_W-1:0] p5_onu;
   logic                           p5_active;
@@ -516,6 +533,7 @@ module rbl_dba_pass_prep
     if (p4_valid) begin
       p5_pass1            <= p4_pass1;
       p5_fill             <= p4_fill;
+      p5_first            <= p4_first;
       p5_index            <= p4_index;
       p5_onu              <= p4_onu;
       p5_active           <= p4_active;
@@ -596,6 +614,7 @@ module rbl_dba_pass_prep
     if (p5_valid) begin
       o_pass1            <= p5_pass1;
       o_fill             <= p5_fill;
+      o_first            <= p5_first;
       o_index            <= p5_index;
       o_onu              <= p5_onu;
       o_state            <= p5_state;
@@ -636,6 +655,15 @@ module rbl_dba_pass_prep
 
   a_surplus_target_fits :
   assert property (p5_valid && !p5_pass1 |-> p5_grant_top <= CREDIT_W'(GRANT_MAX));
+
+  // The first round wants a word at least, so an entry there with room in
+  // its record always has a target
+  a_first_want :
+  assert property (p4_valid && p4_first |-> p4_want != '0 && !p4_fill && !p4_pass1);
+
+  a_first_target :
+  assert property (p5_valid && p5_first && p5_eligible && p5_surplus_limit != '0
+      |-> p5_grant_top != '0);
 
   a_pass_target_limit :
   assert property (p5_valid && p5_pass1 |-> pass_target <= p5_pass_limit
