@@ -312,7 +312,6 @@ module rbl_dba
       .i_surplus_start     (surplus_start),
       .o_surplus_done      (surplus_done),
       .i_build_cfg         (build_cfg),
-      .i_rotation          (build_count[ALLOC_W-1:0]),
       .i_free_init         (free_init),
       .i_records_init      (records_init),
       .o_cfg_rd_en         (pass_cfg_rd_en),

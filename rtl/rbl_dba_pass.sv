@@ -27,7 +27,6 @@ module rbl_dba_pass
 
     // Build values
     input build_cfg_t                         i_build_cfg,
-    input logic       [$clog2(NUM_ALLOC)-1:0] i_rotation,
     input logic       [           WORD_W-1:0] i_free_init,
     input logic       [          COUNT_W-1:0] i_records_init,
 
@@ -562,7 +561,6 @@ module rbl_dba_pass
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (i_build_start),
-      .i_rotation  (i_rotation),
       .i_link      (tally_valid && tally_eligible),
       .i_link_class(tally_class),
       .i_link_index(tally_index),

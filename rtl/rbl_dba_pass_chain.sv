@@ -2,17 +2,18 @@
 // that the first share round of a class reads only its own entries. Pass 1
 // tallies the entries in table order and we link each eligible one behind its
 // class's tail in a link RAM, so every chain is in table order. When a class
-// begins we take its first entry at or after the rotation and then follow one
-// link per issue, wrapping from the tail to the head.
+// begins we take its first entry at or after the class's start point, then
+// follow one link per issue, wrapping from the tail to the head. The start
+// point then moves to the entry after the first one and is kept across builds,
+// so the next map's first round begins one eligible entry further on.
 module rbl_dba_pass_chain
   import rbl_dba_pkg::*;
 #(
     parameter int NUM_ALLOC = 256
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_clear,
-    input logic [$clog2(NUM_ALLOC)-1:0] i_rotation,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
 
     // Eligible pass 1 entry from the tally
     input logic                                   i_link,
@@ -58,10 +59,13 @@ module rbl_dba_pass_chain
   // ------------------------------------------------------------------------
   // Chains, cleared at build start
 
+  // Start points, cleared by reset only
+  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] start_point_r;
+
   logic [NUM_CLASSES-1:0][ALLOC_W-1:0] head_r;
   logic [NUM_CLASSES-1:0][ALLOC_W-1:0] tail_r;
   logic [NUM_CLASSES-1:0][  ALLOC_W:0] count_r;
-  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] start_r;
+  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] start_entry_r;
   logic [NUM_CLASSES-1:0]              found_r;
   logic [    ALLOC_W-1:0]              link_tail;
   logic                                link_behind;
@@ -80,10 +84,10 @@ module rbl_dba_pass_chain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      head_r  <= '0;
-      tail_r  <= '0;
+      head_r <= '0;
+      tail_r <= '0;
       count_r <= '0;
-      start_r <= '0;
+      start_entry_r <= '0;
       found_r <= '0;
     end else if (link_r) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -93,10 +97,55 @@ module rbl_dba_pass_chain
           end
           tail_r[c]  <= link_index_r;
           count_r[c] <= count_r[c] + 1'b1;
-          if (!found_r[c] && link_index_r >= i_rotation) begin
-            start_r[c] <= link_index_r;
+          if (!found_r[c] && link_index_r >= start_point_r[c]) begin
+            start_entry_r[c] <= link_index_r;
             found_r[c] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Class select
+
+  logic [ALLOC_W-1:0] first_entry;
+  logic [ALLOC_W-1:0] next_point;
+  logic [ALLOC_W-1:0] head_sel;
+  logic [ALLOC_W-1:0] tail_sel;
+  logic [  ALLOC_W:0] count_sel;
+
+  always_comb begin
+    first_entry = '0;
+    head_sel    = '0;
+    tail_sel    = '0;
+    count_sel   = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_class == CLASS_W'(c)) begin
+        first_entry = found_r[c] ? start_entry_r[c] : head_r[c];
+        head_sel    = head_r[c];
+        tail_sel    = tail_r[c];
+        count_sel   = count_r[c];
+      end
+    end
+  end
+
+  assign o_linked   = count_sel != '0;
+
+  // NUM_ALLOC is a power of two, so the increment wraps to entry 0 by itself
+  assign next_point = first_entry + 1'b1;
+
+  // ------------------------------------------------------------------------
+  // Start points, kept across builds
+
+  // A class with an empty chain takes no round and keeps its point
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_point_r <= '0;
+    end else if (i_load && o_linked) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (i_class == CLASS_W'(c)) begin
+          start_point_r[c] <= next_point;
         end
       end
     end
@@ -142,25 +191,12 @@ module rbl_dba_pass_chain
         wrap_r <= entry_r == tail_sel_r;
       end
       if (i_load) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (i_class == CLASS_W'(c)) begin
-            entry_r      <= found_r[c] ? start_r[c] : head_r[c];
-            head_sel_r   <= head_r[c];
-            tail_sel_r   <= tail_r[c];
-            last_count_r <= ALLOC_W'(count_r[c] - 1'b1);
-          end
-        end
+        entry_r      <= first_entry;
+        head_sel_r   <= head_sel;
+        tail_sel_r   <= tail_sel;
+        last_count_r <= ALLOC_W'(count_sel - 1'b1);
       end else if (step_r) begin
         entry_r <= wrap_r ? head_sel_r : next_entry;
-      end
-    end
-  end
-
-  always_comb begin
-    o_linked = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_class == CLASS_W'(c)) begin
-        o_linked = count_r[c] != '0;
       end
     end
   end
@@ -173,16 +209,19 @@ module rbl_dba_pass_chain
   endclocking
   default disable iff (!i_rst_n);
 
-  logic               load_found;
-  logic [ALLOC_W-1:0] load_start;
+  logic                   load_found;
+  logic [    ALLOC_W-1:0] load_point;
+  logic [NUM_CLASSES-1:0] point_load;
 
   always_comb begin
     load_found = 1'b0;
-    load_start = '0;
+    load_point = '0;
+    point_load = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_class == CLASS_W'(c)) begin
-        load_found = found_r[c];
-        load_start = start_r[c];
+        load_found    = found_r[c];
+        load_point    = start_point_r[c];
+        point_load[c] = i_load && o_linked;
       end
     end
   end
@@ -194,8 +233,24 @@ module rbl_dba_pass_chain
   a_link_class :
   assert property (link_r |-> $onehot(link_class_r));
 
-  a_start_at_rotation :
-  assert property (i_load && load_found |-> load_start >= i_rotation);
+  // The round starts at the class's start point, or wraps to the head when
+  // every linked entry lies below it
+  a_start_at_point :
+  assert property (i_load && load_found |-> first_entry >= load_point);
+
+  a_start_wrapped :
+  assert property (i_load && o_linked && !load_found |-> tail_sel < load_point
+      && first_entry == head_sel);
+
+  // Only the load of a linked class moves its start point, to the entry after
+  // the one the round issues first
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_point
+    a_point_moves :
+    assert property (point_load[c] |=> start_point_r[c] == entry_r + 1'b1);
+
+    a_point_holds :
+    assert property (!point_load[c] |=> $stable(start_point_r[c]));
+  end
 
   // A class begins only between passes, never while a link is taken
   a_load_idle :
