@@ -209,6 +209,7 @@ typedef struct {
   uint32_t class_need[NUM_CLASSES + 1];
   uint32_t class_record_cut[NUM_CLASSES + 1];
   uint32_t class_overhead[NUM_CLASSES + 1];
+  int class_first[NUM_CLASSES + 1];
 } map_stat_t;
 
 /* Per-map figures of the last RBL_DBA_WINDOW maps, with their running sums */
@@ -265,6 +266,7 @@ typedef struct {
   /* frame control */
   int init_done;
   int builds;
+  int start_point[NUM_CLASSES + 1];
   int published;
   int last_seq;
   int any_build;
@@ -311,6 +313,7 @@ typedef struct {
   int *onu_ploamu_placed;
   int *onu_reserved;
   int *share_list[2];
+  int *class_chain;
 
   entry_stat_t *entry_stat;
   map_stat_t map_stat;
@@ -369,6 +372,7 @@ void *rbl_dba_model_new(int num_alloc, int num_onu, int map_records, int g_start
   m->onu_reserved = (int *)calloc((size_t)num_onu, sizeof(int));
   m->share_list[0] = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->share_list[1] = (int *)calloc((size_t)num_alloc, sizeof(int));
+  m->class_chain = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->report_open = (int *)calloc((size_t)num_alloc, sizeof(int));
   m->entry_stat = (entry_stat_t *)calloc((size_t)num_alloc, sizeof(entry_stat_t));
   m->window = (window_t *)calloc(1, sizeof(window_t));
@@ -399,6 +403,7 @@ void rbl_dba_model_free(void *handle) {
   free(m->onu_reserved);
   free(m->share_list[0]);
   free(m->share_list[1]);
+  free(m->class_chain);
   free(m->report_open);
   free(m->entry_stat);
   free(m->window->entry_surplus);
@@ -460,6 +465,7 @@ void rbl_dba_model_reset(void *handle) {
 
   m->init_done = 0;
   m->builds = 0;
+  memset(m->start_point, 0, sizeof(m->start_point));
   m->published = 0;
   m->last_seq = 0;
   m->any_build = 0;
@@ -929,6 +935,7 @@ typedef struct {
   uint32_t free;
   int records;
   int rounds_after_third;
+  uint32_t reserve[NUM_CLASSES + 1];
   uint32_t events[NUM_COUNTERS];
 } build_t;
 
@@ -1122,26 +1129,54 @@ static uint32_t record_room(const build_t *b, const state_t *s) {
   return GRANT_MAX - (s->dbru_due ? b->cfg.dbru_words : 0) - s->payload;
 }
 
-/* Returns 1 when the entry is capped, that is, granted words but fewer than it
-   wants because its demand, credit or room is below the want. A grant held
-   only by free leaves nothing for another round, so it need not count. */
-static int surplus_grant(build_t *b, int entry, uint64_t want) {
+/* Outcome of a surplus visit */
+enum { GRANT_CAPPED = 1, GRANT_HELD = 2, GRANT_CUT = 4 };
+
+/* The ONU's first record takes its burst cost out of every class's reserve */
+static void reserve_release(build_t *b, uint32_t onu, uint32_t cost) {
+  model_t *m = b->m;
+  int surplus;
+  for (surplus = 1; surplus <= NUM_CLASSES; surplus++) {
+    if (m->onu_reserved[onu] & (1 << surplus)) b->reserve[surplus] -= cost;
+  }
+  m->onu_reserved[onu] = 0;
+}
+
+/*
+ * Grant of one visit. The capacity is free less the hold in the first share
+ * round and free less the fixed cost otherwise. CAPPED means words were
+ * granted but fewer than wanted because demand, credit or room is below the
+ * want; a grant held only by capacity leaves nothing for another round, so it
+ * does not count. HELD means the capacity kept the grant below the rest of
+ * the minimum, and CUT that the grant found no free record.
+ */
+static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, uint32_t hold) {
   model_t *m = b->m;
   const config_t *c = &m->config[entry];
   state_t *s = &m->state[entry];
   int new_record = !s->has_record;
+  int new_burst = new_record && !m->onu_has_record[c->onu];
   uint32_t cost = new_record ? burst_cost(b, c->onu) : 0;
-  uint32_t lim = record_room(b, s);
-  uint32_t avail = cost <= b->free ? b->free - cost : 0;
-  uint32_t cap = min_u32(min_u32(s->demand, s->max_credit), lim);
-  uint32_t grant = min_u32(cap, avail);
+  uint32_t limit = min_u32(min_u32(s->demand, s->max_credit), record_room(b, s));
+  uint32_t bound = want < limit ? (uint32_t)want : limit;
+  uint32_t capacity;
+  uint32_t grant;
+  int outcome = 0;
 
-  if (want < grant) grant = (uint32_t)want;
-  if (grant == 0) return 0;
+  if (cost > b->free) {
+    capacity = 0;
+  } else if (first_round) {
+    capacity = b->free > hold ? b->free - hold : 0;
+  } else {
+    capacity = b->free - cost;
+  }
+  grant = min_u32(bound, capacity);
+  if (capacity < bound) outcome |= GRANT_HELD;
+  if (grant == 0) return outcome;
   if (new_record && b->records >= m->map_records) {
     b->events[CNT_RECORD_CUT]++;
     m->map_stat.class_record_cut[c->surplus_class]++;
-    return 0;
+    return GRANT_CUT;
   }
 
   s->payload += grant;
@@ -1153,18 +1188,27 @@ static int surplus_grant(build_t *b, int entry, uint64_t want) {
     s->has_record = 1;
     m->onu_has_record[c->onu] = 1;
   }
+  if (new_burst) reserve_release(b, c->onu, cost);
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
   m->map_stat.class_overhead[c->surplus_class] += cost;
-  return cap < want;
+  if (limit < want) outcome |= GRANT_CAPPED;
+  return outcome;
 }
 
 /* Weighted grant of one share round */
-static int share_grant(build_t *b, int entry, uint32_t share) {
+static int share_grant(build_t *b, int entry, uint32_t share, int first_round, uint32_t hold) {
   state_t *s = &b->m->state[entry];
   uint64_t q = (uint64_t)b->m->config[entry].weight * share + s->share_rem;
-  s->share_rem = (uint32_t)(q & 0xFFFFu);
-  return surplus_grant(b, entry, q >> 16);
+  uint64_t want = q >> 16;
+  int outcome;
+
+  if (first_round && want == 0) want = 1;
+  outcome = surplus_grant(b, entry, want, first_round, hold);
+  /* An entry that capacity held back carries just under a word to its next
+     visit, in place of what the fraction would have kept. */
+  s->share_rem = (outcome & GRANT_HELD) ? 0xFFFFu : (uint32_t)(q & 0xFFFFu);
+  return outcome;
 }
 
 /* Put the entry on the next round's list when it can still take words */
@@ -1177,29 +1221,44 @@ static void share_keep(build_t *b, int entry, int *list, int *count, uint32_t *w
 
 static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   model_t *m = b->m;
-  int first = b->number & (m->num_alloc - 1);
-  uint32_t reserve = m->map_stat.class_reserve[surplus_class];
+  uint32_t reserve = b->reserve[surplus_class];
   uint32_t spare = b->free > reserve ? b->free - reserve : 0;
   uint32_t share;
   uint32_t list_weight = 0;
+  int *chain = m->class_chain;
+  int chain_count = 0;
+  int begin = -1;
   int *list = m->share_list[0];
   int count = 0;
   int capped = 0;
   int round;
   int step;
+  int entry;
 
   m->map_stat.class_free[surplus_class] = b->free;
+  m->map_stat.class_reserve[surplus_class] = reserve;
+  m->map_stat.class_first[surplus_class] = -1;
   if (weight_sum == 0) return;
   share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
 
-  /* First round over the class's chain. Scanning the table from entry m and
-     skipping the rest gives the chain's order, because nothing before this
-     round changes whether an entry of the class is eligible. */
-  for (step = 0; step < m->num_alloc; step++) {
-    int entry = (first + step) & (m->num_alloc - 1);
+  /* Chain of the class and its first visit. Nothing before this round
+     changes whether an entry of the class is eligible, so the chain can be
+     read off the table here. */
+  for (entry = 0; entry < m->num_alloc; entry++) {
     if (!entry_eligible(m, entry, surplus_class)) continue;
-    share_grant(b, entry, share);
+    if (begin < 0 && entry >= m->start_point[surplus_class]) begin = chain_count;
+    chain[chain_count++] = entry;
+  }
+  if (begin < 0) begin = 0;
+  m->map_stat.class_first[surplus_class] = chain[begin];
+  m->start_point[surplus_class] = (chain[begin] + 1) % m->num_alloc;
+
+  /* first round, holding the reserve and a word for each entry still to come */
+  for (step = 0; step < chain_count; step++) {
+    uint32_t hold = b->reserve[surplus_class] + (uint32_t)(chain_count - 1 - step);
+    entry = chain[(begin + step) % chain_count];
+    share_grant(b, entry, share, 1, hold);
     share_keep(b, entry, list, &count, &list_weight);
   }
 
@@ -1219,7 +1278,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
     capped = 0;
     for (step = 0; step < count; step++) {
-      capped |= share_grant(b, list[step], share);
+      capped |= share_grant(b, list[step], share, 0, 0) & GRANT_CAPPED;
       share_keep(b, list[step], next, &next_count, &next_weight);
     }
     list = next;
@@ -1229,10 +1288,12 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
 
   /* fill pass over the last list */
   if (b->free == 0) return;
-  for (step = 0; step < count; step++) surplus_grant(b, list[step], m->state[list[step]].demand);
+  for (step = 0; step < count; step++) {
+    surplus_grant(b, list[step], m->state[list[step]].demand, 0, 0);
+  }
 }
 
-/* Burst reserve, eligible entries and their needs, after pass 1 */
+/* Burst reserves, eligible entries and their needs, after pass 1 */
 static void class_figures(build_t *b) {
   model_t *m = b->m;
   map_stat_t *ms = &m->map_stat;
@@ -1257,7 +1318,7 @@ static void class_figures(build_t *b) {
     /* one burst per ONU and class */
     if (!m->onu_has_record[c->onu] && !(m->onu_reserved[c->onu] & class_bit)) {
       m->onu_reserved[c->onu] |= class_bit;
-      ms->class_reserve[c->surplus_class] += burst_cost(b, c->onu);
+      b->reserve[c->surplus_class] += burst_cost(b, c->onu);
     }
   }
 }
@@ -1606,6 +1667,7 @@ int rbl_dba_model_stat(void *handle, int what, int index) {
     case RBL_DBA_STAT_CLASS_NEED: return class_ok ? (int)ms->class_need[index] : 0;
     case RBL_DBA_STAT_CLASS_RECORD_CUT: return class_ok ? (int)ms->class_record_cut[index] : 0;
     case RBL_DBA_STAT_CLASS_OVERHEAD: return class_ok ? (int)ms->class_overhead[index] : 0;
+    case RBL_DBA_STAT_CLASS_FIRST: return class_ok ? ms->class_first[index] : -1;
     case RBL_DBA_STAT_ENTRY_ACTIVE: return es ? es->active : 0;
     case RBL_DBA_STAT_ENTRY_DEMAND: return es ? (int)es->demand : 0;
     case RBL_DBA_STAT_ENTRY_FIXED_DUE: return es ? (int)es->fixed_due : 0;

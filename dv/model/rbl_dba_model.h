@@ -52,13 +52,14 @@ enum {
   RBL_DBA_STAT_CLASS_SHARE = 17,    /* share, as unsigned bits; 0 without pass */
   RBL_DBA_STAT_CLASS_SURPLUS = 18,  /* words granted in the class */
   RBL_DBA_STAT_CLASS_FREE = 19,     /* free at the start of the class */
-  RBL_DBA_STAT_CLASS_RESERVE = 20,  /* burst reserve from pass 1 */
+  RBL_DBA_STAT_CLASS_RESERVE = 20,  /* burst reserve when the class begins */
   RBL_DBA_STAT_CLASS_ELIGIBLE = 21, /* entries eligible after pass 1 */
   /* one word and the burst cost (overhead, PLOAMu words when pending) of
      every entry eligible after pass 1, whether or not its ONU has a record */
   RBL_DBA_STAT_CLASS_NEED = 22,
   RBL_DBA_STAT_CLASS_RECORD_CUT = 23, /* record cuts in the class's passes */
   RBL_DBA_STAT_CLASS_OVERHEAD = 24, /* burst words spent on new records */
+  RBL_DBA_STAT_CLASS_FIRST = 25,    /* entry its first round visited first, -1 */
   /* last map, index = entry */
   RBL_DBA_STAT_ENTRY_ACTIVE = 32,
   RBL_DBA_STAT_ENTRY_DEMAND = 33,       /* demand at pass 1 (step 4) */
