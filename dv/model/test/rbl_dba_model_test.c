@@ -185,12 +185,13 @@ static void test_capped_share(void) {
   /* Round 1 shares 39,744 words by 417: 1334, 95, 16383 (of 22,207) and
      16107. Round 2 shares 5,825 by 184: 443, 31 and 276 (of 5,350), which
      fills the weight-169 record. Round 3 shares 5,075 by 15: 4737, and the
-     338 words left of the 339 wanted. */
+     338 words left of the 339 wanted, so capacity held the weight-1 entry
+     and its remainder is 2^16 - 1. */
   rbl_dba_model_frame_start(m, 0);
   CHECK((unsigned)rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2) == 6246193u, "first share %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2));
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 0) == 13362 &&
-            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 1) == 19679 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 1) == 65535 &&
             rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 2) == 5017 &&
             rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 3) == 27162,
         "remainders");
@@ -209,9 +210,10 @@ static void test_capped_share(void) {
 }
 
 /* A fourth round follows the third, which filled a record, so the weight-3
-   and weight-1 entries split what the full records leave 3 to 1. The totals
-   over 256 maps were worked outside the model, and they differ by build
-   because the first round starts at entry m mod NUM_ALLOC. */
+   and weight-1 entries split what the full records leave 3 to 1. The start
+   point steps through the five entries whatever the table size, so every
+   build gives the same totals over 256 maps. They were worked by
+   surplus_calc.py (scenario later_rounds). */
 static void test_later_rounds(int num_alloc, long total3, long total4) {
   void *m = fresh(num_alloc, 16, 64);
   uint64_t records[600];
@@ -259,7 +261,8 @@ static void test_later_rounds(int num_alloc, long total3, long total4) {
 
 /* Credit caps C, D, E and F in turn, and a fourth round splits the rest
    between A and B, which a fill pass in list order would give to A. Table
-   order is A to F, and the sizes were worked outside the model. */
+   order is A to F, and the sizes were worked by surplus_calc.py (scenario
+   credit_capped). */
 static void test_credit_capped(void) {
   void *m = fresh(64, 16, 64);
   uint64_t records[600];
@@ -271,7 +274,7 @@ static void test_credit_capped(void) {
   static const int weights[6] = {1, 1, 255, 128, 64, 32};
   static const unsigned credit[6] = {0xFFFF, 0xFFFF, 6000, 12000, 14000, 16000};
   static const int map0[6] = {8576, 8575, 6000, 12000, 14000, 16000};
-  static const long totals[6] = {2195452, 2195204, 1536000, 3072000, 3584000, 4096000};
+  static const long totals[6] = {2195342, 2195314, 1536000, 3072000, 3584000, 4096000};
 
   reg_write(m, ADDR_FRAME_WORDS, 65535);
   for (entry = 0; entry < 6; entry++) {
@@ -303,9 +306,10 @@ static void test_credit_capped(void) {
 
 /* The non-assured class caps an entry in each of rounds 1 to 7 and so spends
    the four rounds after a third that the build has. Best effort 0 caps one in
-   its third round but gets no fourth, and its fill pass gives the weight-3
-   entry what is left before the weight-1 entry. With a count per class the
-   two would end near 549 and 183. Sizes were worked outside the model. */
+   its third round but gets no fourth, and its fill pass gives what is left to
+   whichever of the weight-3 and weight-1 entries the start point lists first.
+   With a count per class the two would end near 549 and 183. Sizes were
+   worked by surplus_calc.py (scenario rounds_in_build). */
 static void test_rounds_in_build(void) {
   void *m = fresh(64, 16, 64);
   uint64_t records[600];
@@ -345,7 +349,7 @@ static void test_rounds_in_build(void) {
     total[1] += R_SIZE(records[11]);
     CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
   }
-  CHECK(total[0] == 172078 && total[1] == 15314, "weights 3 and 1 over 256 maps: %ld and %ld",
+  CHECK(total[0] == 147377 && total[1] == 40015, "weights 3 and 1 over 256 maps: %ld and %ld",
         total[0], total[1]);
   rbl_dba_model_free(m);
 }
@@ -550,6 +554,7 @@ static void test_burst_reserve(void) {
   uint64_t records[600];
   int seq;
   int count;
+  int entry;
 
   /* ONU 0 twice, ONU 1 and ONU 2, which has a fixed record from pass 1 */
   reg_write(m, ADDR_FRAME_WORDS, 1000);
@@ -621,6 +626,30 @@ static void test_burst_reserve(void) {
         "idle reason");
   count = read_map(m, records, &seq);
   CHECK(count == 0, "empty map");
+  rbl_dba_model_free(m);
+
+  /* 64 fixed records of ONU 0 fill the map and leave 100 words. Entry 64 of
+     ONU 1 is cut in rounds 1 to 3 and the fill pass. From round 2 on it wants
+     100 words and capacity holds it to 36, but a refusal for want of a record
+     keeps q mod 2^16, here 0, as the whole-word shares leave no fraction. */
+  m = fresh(128, 16, 64);
+  reg_write(m, ADDR_FRAME_WORDS, 64 + 64 + 100);
+  rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
+  rbl_dba_model_onu_event(m, 1, ONU_ENABLE, 0);
+  for (entry = 0; entry < 64; entry++) {
+    config_write(m, entry, cfg0(entry + 1, 0, 0, 0), cfg1(1, 0, 0, 0), 0, 0);
+  }
+  config_write(m, 64, cfg0(65, 1, 1, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+  rbl_dba_model_frame_start(m, 0);
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 64, "reserve of ONU 1");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1) == 36 << 16, "share %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1) == 4, "cuts %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64) == 0, "remainder after a cut %d",
+        rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64));
+  count = read_map(m, records, &seq);
+  CHECK(count == 64, "count %d", count);
   rbl_dba_model_free(m);
 }
 
@@ -956,13 +985,276 @@ static void test_random(int num_alloc, int num_onu, int map_records, unsigned se
   rbl_dba_model_free(m);
 }
 
+/* Payload of each entry whose Alloc-ID is base + entry, -1 without a record */
+static void payloads(const uint64_t *records, int count, int base, int *payload, int entries) {
+  int position;
+  int entry;
+  for (entry = 0; entry < entries; entry++) payload[entry] = -1;
+  for (position = 0; position < count; position++) {
+    entry = R_ALLOC(records[position]) - base;
+    if (entry >= 0 && entry < entries) payload[entry] = R_SIZE(records[position]);
+  }
+}
+
+/* Twelve weight-1 entries on their own ONUs at 789 words leave 21 words over
+   the reserve, 1.75 words each. In map 0 every entry wants 1. The first round
+   grants 1 to each and leaves 9 words, and the second round shares them at
+   0.75 a word: with the carried 0.75 each wants 1, the first nine get it and
+   the last three are held to 0 and carry 2^16 - 1. In map 1 the first round
+   starts at entry 1. Entries 1 to 8 carry 0.5 and want 2, entries 9 to 11
+   carry just under 1 and want 2, entry 0 carries 0.5 and wants 2. Each grant
+   of 2 lowers free - hold by one, so entries 1 to 9 take 2 and entries 10, 11
+   and 0 find 1 word. The totals over 64 maps were worked by surplus_calc.py
+   (scenario twelve) and add up to 64 * 21. */
+static void test_twelve_entries(void) {
+  void *m = fresh(64, 16, 64);
+  uint64_t records[600];
+  int payload[12];
+  long total[12] = {0};
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  int short_maps = 0;
+  static const int map0[12] = {2, 2, 2, 2, 2, 2, 2, 2, 2, 1, 1, 1};
+  static const int map1[12] = {1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 1, 1};
+  static const long totals[12] = {112, 112, 113, 113, 111, 111, 113, 112, 113, 111, 112, 111};
+
+  reg_write(m, ADDR_FRAME_WORDS, 789);
+  reg_write(m, ADDR_OVERHEAD0, 64);
+  for (entry = 0; entry < 12; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    config_write(m, entry, cfg0(200 + entry, entry, 3, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u,
+                 0xFFFF0000u);
+  }
+
+  for (frame = 0; frame < 64; frame++) {
+    rbl_dba_model_frame_start(m, 0);
+    if (frame == 0) {
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 3) == 12 * 64, "reserve %d",
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 3));
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 3) == 7 * 16384, "share %d",
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 3));
+    }
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3) == frame % 12, "map %d: first %d",
+          frame, rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3));
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+    count = read_map(m, records, &seq);
+    CHECK(count == 12, "map %d: count %d", frame, count);
+    payloads(records, count, 200, payload, 12);
+    for (entry = 0; entry < 12; entry++) {
+      if (payload[entry] < 1) short_maps++;
+      total[entry] += payload[entry];
+      if (frame == 0) {
+        CHECK(payload[entry] == map0[entry], "map 0 entry %d: %d", entry, payload[entry]);
+      } else if (frame == 1) {
+        CHECK(payload[entry] == map1[entry], "map 1 entry %d: %d", entry, payload[entry]);
+      }
+    }
+  }
+  CHECK(short_maps == 0, "%d entry maps without a word", short_maps);
+  for (entry = 0; entry < 12; entry++) {
+    CHECK(total[entry] == totals[entry], "entry %d over 64 maps: %ld, expected %ld", entry,
+          total[entry], totals[entry]);
+  }
+  rbl_dba_model_free(m);
+}
+
+/* Weights from 1 to 255. At 520 words each entry finds free - hold at
+   exactly one word, because each grant of a word and an overhead lowers free
+   by 65 and the hold by 65, so every entry takes 1 word in every map however
+   large its share. With 100 words more every entry still gets a word, and the
+   rest follows the weights. Those totals over 64 maps were worked by
+   surplus_calc.py (scenario weights_wide). */
+static void test_unequal_weights(void) {
+  static const int weights[8] = {1, 255, 7, 1, 60, 2, 255, 3};
+  static const long wide[8] = {64, 2960, 79, 64, 664, 64, 2953, 64};
+  uint64_t records[600];
+  int payload[8];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  int extra;
+
+  for (extra = 0; extra <= 100; extra += 100) {
+    void *m = fresh(64, 16, 64);
+    long total[8] = {0};
+    int short_maps = 0;
+    reg_write(m, ADDR_FRAME_WORDS, 8 * 65 + (unsigned)extra);
+    for (entry = 0; entry < 8; entry++) {
+      rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+      config_write(m, entry, cfg0(300 + entry, entry, 2, 0), cfg1(0, 0, 0, weights[entry]),
+                   0xFFFF0000u, 0xFFFF0000u);
+    }
+    for (frame = 0; frame < 64; frame++) {
+      rbl_dba_model_frame_start(m, 0);
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+      count = read_map(m, records, &seq);
+      CHECK(count == 8, "extra %d map %d: count %d", extra, frame, count);
+      payloads(records, count, 300, payload, 8);
+      for (entry = 0; entry < 8; entry++) {
+        if (payload[entry] < 1) short_maps++;
+        total[entry] += payload[entry];
+        if (extra == 0) {
+          CHECK(payload[entry] == 1, "map %d entry %d: %d", frame, entry, payload[entry]);
+        }
+      }
+    }
+    CHECK(short_maps == 0, "extra %d: %d entry maps without a word", extra, short_maps);
+    if (extra > 0) {
+      for (entry = 0; entry < 8; entry++) {
+        CHECK(total[entry] == wide[entry], "entry %d over 64 maps: %ld, expected %ld", entry,
+              total[entry], wide[entry]);
+      }
+    }
+    rbl_dba_model_free(m);
+  }
+}
+
+/*
+ * ONU 0 has an entry in the non-assured class and one in best effort 0, so
+ * its first record in the non-assured class takes its overhead out of both
+ * reserves. Best effort 0 then begins with 146 words and a reserve of 128
+ * (ONUs 2 and 3) in place of the 192 that pass 1 formed, and its share is
+ * 18 * 2^16 / 8. In map 0 PLOAMu is pending on ONU 0, so pass 1 makes its
+ * record at entry 0 for 76 words and neither reserve counts it. Sizes were
+ * worked by surplus_calc.py (scenario shared_onu, and with --quiet 330).
+ */
+static void test_shared_onu(void) {
+  static const int onus[5] = {0, 0, 1, 2, 3};
+  static const int classes[5] = {1, 2, 1, 2, 2};
+  static const int weights[5] = {3, 5, 1, 2, 1};
+  static const unsigned credit[5] = {100, 0xFFFF, 50, 0xFFFF, 0xFFFF};
+  static const int sizes[4][5] = {
+      {100, 4, 50, 1, 1}, {100, 10, 50, 5, 3}, {100, 12, 50, 4, 2}, {100, 11, 50, 5, 2}};
+  static const int quiet_sizes[2][5] = {{-1, -1, 30, -1, -1}, {100, 3, 50, 2, 1}};
+  uint64_t records[600];
+  int payload[5];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  int quiet;
+
+  for (quiet = 0; quiet <= 1; quiet++) {
+    void *m = fresh(64, 16, 64);
+    reg_write(m, ADDR_FRAME_WORDS, 400);
+    reg_write(m, ADDR_OVERHEAD0 + 4, 40);
+    for (entry = 0; entry < 4; entry++) rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    rbl_dba_model_onu_event(m, 1, ONU_SET_PROFILE, 1);
+    rbl_dba_model_onu_event(m, 0, ONU_PLOAMU, 0);
+    for (entry = 0; entry < 5; entry++) {
+      config_write(m, entry, cfg0(400 + entry, onus[entry], classes[entry], 0),
+                   cfg1(0, 0, 0, weights[entry]), credit[entry] << 16, credit[entry] << 16);
+    }
+
+    /* A quiet window leaves 70 words, below ONU 0's 76, so ONU 0 has no
+       record and its PLOAMu words sit in both reserves. */
+    if (quiet) rbl_dba_model_directed(m, 1, 0, 330, 0, 0, 0, 0);
+
+    for (frame = 0; frame < (quiet ? 2 : 4); frame++) {
+      rbl_dba_model_frame_start(m, 0);
+      if (quiet && frame == 0) {
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 64 + 12 + 40,
+              "reserve 1 with PLOAMu %d", rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1));
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2) == 64 + 12 + 128,
+              "reserve 2 with PLOAMu %d", rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2));
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 0) == RBL_DBA_BLOCKED_FULL,
+              "frame full");
+      } else if (frame == quiet) {
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_FREE_PASS1, 0) == 400 - 76,
+              "PLOAMu record in pass 1");
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 40, "reserve 1 %d",
+              rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1));
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2) == 128, "reserve 2 %d",
+              rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2));
+      } else {
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 104, "map %d: reserve 1 %d",
+              frame, rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1));
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FREE, 2) == 146 &&
+                  rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2) == 128,
+              "map %d: best effort 0 begins with %d words and reserve %d", frame,
+              rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FREE, 2),
+              rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 2));
+        CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2) == 18 * 8192, "map %d: share %d",
+              frame, rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 2));
+      }
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+      count = read_map(m, records, &seq);
+      payloads(records, count, 400, payload, 5);
+      for (entry = 0; entry < 5; entry++) {
+        int expected = quiet ? quiet_sizes[frame][entry] : sizes[frame][entry];
+        CHECK(payload[entry] == expected, "quiet %d map %d entry %d: %d, expected %d", quiet, frame,
+              entry, payload[entry], expected);
+      }
+      /* the PLOAMu words come before entry 0's record in its first burst */
+      if (count > 0 && frame == quiet) {
+        CHECK(R_ALLOC(records[0]) == 400 && R_PLOAMU(records[0]) && R_START(records[0]) == 76,
+              "quiet %d: PLOAMu record start %d", quiet, R_START(records[0]));
+      }
+    }
+    rbl_dba_model_free(m);
+  }
+}
+
+/* The start point of a class whose entries sit low in a 1,024-entry table
+   moves one eligible entry a map, where entry m mod NUM_ALLOC would begin at
+   entry 3 for maps 0 to 3. Best effort 3 has entries 1 and 1023, so its start
+   point wraps to 0 after entry 1023. Reset sets both start points to 0, after
+   nine maps that left them at 4 and 2. At
+   262 words best effort 2 has 6 words over its reserve, 1.5 each; sizes were
+   worked by surplus_calc.py (scenario start_point). */
+static void test_start_point(void) {
+  void *m = rbl_dba_model_new(1024, 256, 512, 0);
+  static const int entries[6] = {3, 5, 9, 12, 1, 1023};
+  static const int classes[6] = {4, 4, 4, 4, 5, 5};
+  static const int first4[4] = {3, 5, 9, 12};
+  uint64_t records[600];
+  int payload[1024];
+  int seq;
+  int count;
+  int frame;
+  int index;
+  int run;
+
+  for (run = 0; run < 2; run++) {
+    rbl_dba_model_init_done(m);
+    reg_write(m, ADDR_CTRL, 1);
+    reg_write(m, ADDR_FRAME_WORDS, 4 * 64 + 6);
+    for (index = 0; index < 6; index++) {
+      rbl_dba_model_onu_event(m, index, ONU_ENABLE, 0);
+      config_write(m, entries[index], cfg0(entries[index], index, classes[index], 0),
+                   cfg1(0, 0, 0, 1), 0xFFFF0000u, 0xFFFF0000u);
+    }
+    for (frame = 0; frame < (run ? 1 : 9); frame++) {
+      int even = frame % 2 == 0;
+      rbl_dba_model_frame_start(m, 0);
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 4) == first4[frame % 4],
+            "run %d map %d: best effort 2 begins at %d", run, frame,
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 4));
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 5) == (even ? 1 : 1023),
+            "run %d map %d: best effort 3 begins at %d", run, frame,
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 5));
+      count = read_map(m, records, &seq);
+      payloads(records, count, 0, payload, 1024);
+      CHECK(count == 4 && payload[3] == (even ? 2 : 1) && payload[5] == (even ? 2 : 1) &&
+                payload[9] == (even ? 1 : 2) && payload[12] == (even ? 1 : 2),
+            "run %d map %d: %d records, %d %d %d %d", run, frame, count, payload[3], payload[5],
+            payload[9], payload[12]);
+    }
+    rbl_dba_model_reset(m);
+  }
+  rbl_dba_model_free(m);
+}
+
 int main(void) {
   test_fixed_and_report();
   test_surplus();
   test_capped_share();
-  test_later_rounds(64, 3084735, 1028161);
-  test_later_rounds(256, 3084737, 1028159);
-  test_later_rounds(1024, 3084737, 1028159);
+  test_later_rounds(64, 3084690, 1028206);
+  test_later_rounds(256, 3084690, 1028206);
+  test_later_rounds(1024, 3084690, 1028206);
   test_credit_capped();
   test_rounds_in_build();
   test_order_error();
@@ -971,6 +1263,10 @@ int main(void) {
   test_wrap();
   test_in_flight();
   test_burst_reserve();
+  test_twelve_entries();
+  test_unequal_weights();
+  test_shared_onu();
+  test_start_point();
   test_directed();
   test_config_move();
   test_target_figures();
