@@ -80,6 +80,15 @@ class rbl_dba_env;
   // Cover points: how often each condition the tests aim at was met
   int cover_count[string];
 
+  // A test that sets mismatch_go_on has map beats that differ from the model
+  // printed and counted, and fails at its end rather than at the first one,
+  // so its own checks of the maps still report
+  bit mismatch_go_on;
+  int mismatch_beats;
+  int mismatch_maps;
+  bit mismatch_in_map;
+  bit model_map_ended;
+
   // Register access
   bit apb_busy;
   bit apb_expect_error;
@@ -130,6 +139,11 @@ class rbl_dba_env;
     expected_seq = 0;
     map_frame_words = 0;
     observed_since_reset = 0;
+    mismatch_go_on = 1'b0;
+    mismatch_beats = 0;
+    mismatch_maps = 0;
+    mismatch_in_map = 1'b0;
+    model_map_ended = 1'b0;
     apb_busy = 1'b0;
     command_may_be_busy = 1'b0;
     onu_busy = 1'b0;
@@ -153,11 +167,44 @@ class rbl_dba_env;
 
   function void hand_beat(input beat_t beat);
     int result;
-    result = rbl_dba_model_check_beat(model, int'(beat.header), int'(beat.last), beat.data);
-    if (result != BEAT_MATCH)
-      tb_fail($sformatf("map beat %s%s 0x%013h at cycle %0d: %s", beat.header ? "header" : "record",
-                        beat.last ? " (last)" : "", beat.data, beat.cycle,
-                        result == BEAT_UNEXPECTED ? "no beat expected" : rbl_dba_model_message(model)));
+    int unread;
+    bit ended;
+    string text;
+    if (beat.header) begin
+      model_map_ended = 1'b0;
+      mismatch_in_map = 1'b0;
+    end
+    result = BEAT_MATCH;
+    ended = 1'b0;
+    if (!model_map_ended) begin
+      unread = rbl_dba_model_stat(model, STAT_MAPS_UNREAD, 0);
+      result = rbl_dba_model_check_beat(model, int'(beat.header), int'(beat.last), beat.data);
+      ended = rbl_dba_model_stat(model, STAT_MAPS_UNREAD, 0) < unread;
+    end
+    if (result != BEAT_MATCH) begin
+      text = $sformatf("map beat %s%s 0x%013h at cycle %0d: %s", beat.header ? "header" : "record",
+                       beat.last ? " (last)" : "", beat.data, beat.cycle,
+                       result == BEAT_UNEXPECTED ? "no beat expected" : rbl_dba_model_message(model));
+      if (!mismatch_go_on) tb_fail(text);
+      if (mismatch_beats < 8) $display("model mismatch: %s", text);
+      mismatch_beats++;
+      if (!mismatch_in_map) mismatch_maps++;
+      mismatch_in_map = 1'b1;
+    end
+
+    // Keep the model on the design's map boundaries: beats of the design
+    // past the model's last are not compared, and the rest of a longer
+    // model map is consumed at the design's last beat
+    if (mismatch_go_on && result != BEAT_UNEXPECTED) begin
+      if (ended && !beat.last) model_map_ended = 1'b1;
+      if (!ended && !model_map_ended && beat.last) begin
+        for (int i = 0; i <= map_records; i++) begin
+          unread = rbl_dba_model_stat(model, STAT_MAPS_UNREAD, 0);
+          void'(rbl_dba_model_check_beat(model, 0, 1, '0));
+          if (rbl_dba_model_stat(model, STAT_MAPS_UNREAD, 0) < unread) break;
+        end
+      end
+    end
     if (trace) $display("%0d beat %b%b %013h", beat.cycle, beat.header, beat.last, beat.data);
     // Maps are read in the order of their builds, and a skipped frame
     // start takes no sequence number
@@ -227,6 +274,8 @@ class rbl_dba_env;
         rbl_dba_model_reset(model);
         beats_taken.delete();
         reading_records.delete();
+        model_map_ended = 1'b0;
+        mismatch_in_map = 1'b0;
         build_in_flight = 1'b0;
         measure_build = 1'b0;
         publish_cycle = -1;
@@ -677,6 +726,9 @@ class rbl_dba_env;
     if (longint'(worst) + 3 < observed_since_reset)
       tb_fail($sformatf("BUILD_WORST %0d, yet a map was first offered %0d cycles after its frame start", worst,
                         observed_since_reset));
+    if (mismatch_go_on)
+      check(mismatch_beats == 0, $sformatf("%0d map beats in %0d maps differ from the model", mismatch_beats,
+                                           mismatch_maps));
     foreach (cover_count[name]) metric($sformatf("cover %s %0d", name, cover_count[name]));
     if (!result_done) begin
       result_done = 1'b1;
