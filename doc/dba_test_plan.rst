@@ -258,6 +258,25 @@ Test                           What it checks
                                again until no share passes its record limit,
                                and no word idle while an entry is below its
                                record limit
+``dba_surplus_reserve``        Two inputs whose capacity covers one word and
+                               one burst cost for each eligible entry, 256 maps
+                               each. First, twelve weight-1 entries of best
+                               effort 1, each alone on a profile-0 ONU with the
+                               reset overhead of 64, and ``FRAME_WORDS`` 789.
+                               Then non-assured entries with a word of credit
+                               a map and best effort 0 entries, weights from 1
+                               to 255, on ONUs of all four profiles (overheads
+                               64, 40, 96 and 24), one ONU with an entry in
+                               each class, one with two best effort 0 entries
+                               and one with PLOAMu raised before every frame
+                               start. From the maps read:
+                               every entry has exactly one record of at least
+                               one word in every map, and each map's words and
+                               burst costs add up to ``FRAME_WORDS``. In the
+                               first input each entry's words are also within
+                               5 % of a twelfth of what the class received. Map
+                               beats that differ from the model fail the run at
+                               its end, so the figures are printed either way.
 ``dba_reports_line_rate``      Every entry has a DBRu-only record in every map.
                                Bursts of one report a cycle for the two maps before
                                the last one built, up to ``2 * MAP_RECORDS + 64`` a

@@ -410,3 +410,265 @@ task automatic test_surplus_chain();
   weights = '{255, 60, 14, 3, 1};
   surplus_capped_class("surplus_chain", weights, 65_535, CLASS_BE1);
 endtask
+
+// Records of the last map read for Alloc-IDs base to base + entries - 1: how
+// many each entry has and their words. Any other record is a stray.
+function automatic void reserve_map(input int base, input int entries, ref int records[], ref int words[],
+                                    output int strays);
+  records = new[entries];
+  words = new[entries];
+  strays = 0;
+  foreach (read_records[i]) begin
+    int entry;
+    entry = int'(read_records[i].alloc_id) - base;
+    if (entry < 0 || entry >= entries) begin
+      strays++;
+      continue;
+    end
+    records[entry]++;
+    words[entry] += record_payload(read_records[i]);
+  end
+endfunction
+
+// Words of the last map read: every record, the overhead of each ONU's
+// burst and the PLOAMu words of each flagged record
+function automatic int reserve_map_words(input int base, input int onu_of[], input int burst_overhead[],
+                                         input int ploamu_words);
+  bit seen[int];
+  int used;
+  used = 0;
+  foreach (read_records[i]) begin
+    int entry;
+    used += int'(read_records[i].size);
+    if (read_records[i].ploamu) used += ploamu_words;
+    entry = int'(read_records[i].alloc_id) - base;
+    if (entry < 0 || entry >= onu_of.size() || seen.exists(onu_of[entry])) continue;
+    seen[onu_of[entry]] = 1'b1;
+    used += burst_overhead[onu_of[entry]];
+  end
+  return used;
+endfunction
+
+// One phase of dba_surplus_reserve. Every entry must have exactly one
+// record with at least one word in every map and no word may be idle. With
+// share_check set, each entry's words over the maps must also be within 5 %
+// of an equal share of what the class received. Failures are gathered, so
+// the figures are printed whatever the outcome.
+task automatic surplus_reserve_run(input string name, input int maps, input int base, input int onu_of[],
+                                   input int burst_overhead[], input int frame_words, input int ploamu_onu,
+                                   input int ploamu_words, input bit share_check, output string failure);
+  int entries;
+  int outcome;
+  int records[];
+  int words[];
+  int strays;
+  longint total[];
+  int lacking[];
+  longint received;
+  int words_min;
+  int words_max;
+  int bad_maps;
+  int idle_maps;
+  longint idle_words;
+  int stray_records;
+  int ploamu_missing;
+  real worst_error;
+  int worst_entry;
+
+  entries = onu_of.size();
+  total = new[entries];
+  lacking = new[entries];
+  received = 0;
+  words_min = int'(GRANT_MAX);
+  words_max = 0;
+  bad_maps = 0;
+  idle_maps = 0;
+  idle_words = 0;
+  stray_records = 0;
+  ploamu_missing = 0;
+  failure = "";
+
+  for (int map = 0; map < maps; map++) begin
+    int idle;
+    bit bad;
+
+    // PLOAMu is cleared once placed, so it is raised again for every map
+    if (ploamu_onu >= 0) env.onu_event(ploamu_onu, ONU_PLOAMU);
+    quick_frame(outcome);
+    check(outcome == FS_BUILT, $sformatf("%s map %0d not built", name, map));
+    reserve_map(base, entries, records, words, strays);
+
+    bad = 1'b0;
+    for (int e = 0; e < entries; e++) begin
+      int taken;
+      taken = records[e] == 1 ? words[e] : 0;
+      if (taken < words_min) words_min = taken;
+      if (taken > words_max) words_max = taken;
+      total[e] += words[e];
+      received += words[e];
+      if (records[e] == 1 && words[e] >= 1) continue;
+      lacking[e]++;
+      if (bad_maps < 8)
+        $display("%s map %0d: entry %0d has %0d records and %0d words", name, map, e, records[e], words[e]);
+      bad = 1'b1;
+    end
+    if (bad) bad_maps++;
+    stray_records += strays;
+
+    if (ploamu_onu >= 0) begin
+      int flagged;
+      flagged = 0;
+      foreach (read_records[i]) begin
+        int entry;
+        entry = int'(read_records[i].alloc_id) - base;
+        if (read_records[i].ploamu && entry >= 0 && entry < entries && onu_of[entry] == ploamu_onu) flagged++;
+      end
+      if (flagged != 1) ploamu_missing++;
+    end
+
+    idle = frame_words - reserve_map_words(base, onu_of, burst_overhead, ploamu_words);
+    if (idle != 0) begin
+      if (idle_maps < 8) $display("%s map %0d: %0d words idle", name, map, idle);
+      idle_maps++;
+      idle_words += idle;
+    end
+  end
+
+  worst_error = 0.0;
+  worst_entry = -1;
+  for (int e = 0; e < entries; e++) begin
+    real share;
+    real error;
+    share = real'(received) / real'(entries);
+    error = share > 0.0 ? 100.0 * (real'(total[e]) - share) / share : 100.0;
+    if (error < 0.0) error = -error;
+    if (error > worst_error) begin
+      worst_error = error;
+      worst_entry = e;
+    end
+    metric($sformatf("%s_entry %0d words %0d maps_lacking %0d error_pct %0.2f", name, e, total[e], lacking[e],
+                     error));
+  end
+  if (share_check)
+    metric($sformatf("%s maps %0d words_min %0d words_max %0d share_error_pct_worst %0.2f idle_words %0d", name,
+                     maps, words_min, words_max, worst_error, idle_words));
+  else
+    metric($sformatf("%s maps %0d words_min %0d words_max %0d idle_words %0d", name, maps, words_min, words_max,
+                     idle_words));
+
+  if (bad_maps != 0)
+    failure = $sformatf("%s: %0d of %0d maps leave an entry without exactly one record of at least a word", name,
+                        bad_maps, maps);
+  else if (stray_records != 0)
+    failure = $sformatf("%s: %0d records of Alloc-IDs the test never wrote", name, stray_records);
+  else if (idle_maps != 0)
+    failure = $sformatf("%s: %0d maps whose words and overheads miss FRAME_WORDS by %0d in all", name, idle_maps,
+                        idle_words);
+  else if (ploamu_missing != 0)
+    failure = $sformatf("%s: %0d maps without one PLOAMu record for ONU %0d", name, ploamu_missing, ploamu_onu);
+  else if (share_check && worst_error > 5.0)
+    failure = $sformatf("%s: entry %0d has %0d words, %0.2f %% off an equal share of %0d", name, worst_entry,
+                        total[worst_entry], worst_error, received);
+
+  env.settle();
+  env.check_registers();
+endtask
+
+task automatic test_surplus_reserve();
+  localparam int FILED_FRAME_WORDS = 789;
+  localparam int MIXED_FRAME_WORDS = 478;
+  localparam int PLOAMU = 20;
+  int filed_maps;
+  int mixed_maps;
+  int onu_of[];
+  int burst_overhead[];
+  int overhead[NUM_PROFILES];
+  int classes[];
+  int weights[];
+  int max_credit[];
+  string filed_failure;
+  string mixed_failure;
+  contract_t contract;
+
+  filed_maps = 256;
+  mixed_maps = map_count(256, 256, 256);
+  env.max_cycles += longint'(filed_maps + mixed_maps) * 2 * longint'(env.frame_period);
+  env.mismatch_go_on = 1'b1;
+
+  // The filed case: twelve weight-1 entries of best effort 1, each alone on
+  // a profile-0 ONU with the reset overhead of 64. 789 = 12 x (64 + 1) + 9,
+  // so after the overheads 21 words are left, 1.75 an entry.
+  env.start();
+  env.reg_write(ADDR_FRAME_WORDS, 32'(FILED_FRAME_WORDS));
+  env.onus_up(12);
+  onu_of = new[12];
+  burst_overhead = new[12];
+  for (int e = 0; e < 12; e++) begin
+    contract = plain_contract(5000 + e, e);
+    contract.surplus_class = CLASS_BE1;
+    contract.weight = 1;
+    contract.max_rate = 65535;
+    contract.max_bucket = 65535;
+    env.table_write(e, contract);
+    onu_of[e] = e;
+    burst_overhead[e] = 64;
+  end
+  env.enable();
+  surplus_reserve_run("surplus_reserve_filed", filed_maps, 5000, onu_of, burst_overhead, FILED_FRAME_WORDS, -1,
+                      PLOAMU, 1'b1, filed_failure);
+
+  // Two classes on ONUs of all four profiles. ONU 2 has an entry in each
+  // class, ONU 3 two best-effort ones, and ONU 6 has PLOAMu pending in every
+  // map. Each non-assured entry has one word of credit a map, so the class
+  // takes exactly a word an entry and leaves the rest to best effort 0.
+  //
+  //   entry  ONU  profile  class  weight  burst cost
+  //   0      0    0        NA     3       64
+  //   1      1    1        BE0    1       40
+  //   2      2    2        NA     255     96
+  //   3      2    2        BE0    255     (ONU 2)
+  //   4      3    3        BE0    3       24
+  //   5      3    3        BE0    1       (ONU 3)
+  //   6      4    0        BE0    17      64
+  //   7      5    1        NA     1       40
+  //   8      6    2        BE0    64      96 + 20 PLOAMu
+  //   9      7    3        BE0    2       24
+  //
+  // Burst costs come to 468, and ten words make FRAME_WORDS 478. Pass 1
+  // places ONU 6 for its PLOAMu (116), leaving 362. Non-assured has a
+  // reserve of 64 + 96 + 40 = 200 for 3 entries and takes 203. Best effort
+  // 0 then finds 159 words and, with ONU 2 placed, a reserve of
+  // 40 + 24 + 64 + 24 = 152, so 7 words for its 7 entries of weight sum 343.
+  env.start();
+  overhead = '{64, 40, 96, 24};
+  for (int p = 0; p < NUM_PROFILES; p++) env.reg_write(ADDR_OVERHEAD0 + ADDR_W'(4 * p), 32'(overhead[p]));
+  env.reg_write(ADDR_PLOAMU_WORDS, 32'(PLOAMU));
+  env.reg_write(ADDR_FRAME_WORDS, 32'(MIXED_FRAME_WORDS));
+  burst_overhead = new[8];
+  for (int u = 0; u < 8; u++) begin
+    env.onu_event(u, ONU_ENABLE);
+    if (u % NUM_PROFILES != 0) env.onu_event(u, ONU_SET_PROFILE, u % NUM_PROFILES);
+    burst_overhead[u] = overhead[u % NUM_PROFILES];
+  end
+  onu_of = '{0, 1, 2, 2, 3, 3, 4, 5, 6, 7};
+  classes = '{CLASS_NA, CLASS_BE0, CLASS_NA, CLASS_BE0, CLASS_BE0, CLASS_BE0, CLASS_BE0, CLASS_NA, CLASS_BE0,
+              CLASS_BE0};
+  weights = '{3, 1, 255, 255, 3, 1, 17, 1, 64, 2};
+  max_credit = '{1, 65535, 1, 65535, 65535, 65535, 65535, 1, 65535, 65535};
+  foreach (onu_of[e]) begin
+    contract = plain_contract(5100 + e, onu_of[e]);
+    contract.surplus_class = classes[e];
+    contract.weight = weights[e];
+    contract.max_rate = max_credit[e];
+    contract.max_bucket = max_credit[e];
+    env.table_write(e, contract);
+  end
+  env.enable();
+  surplus_reserve_run("surplus_reserve_mixed", mixed_maps, 5100, onu_of, burst_overhead, MIXED_FRAME_WORDS, 6,
+                      PLOAMU, 1'b0, mixed_failure);
+
+  metric($sformatf("surplus_reserve_model_mismatch beats %0d maps %0d", env.mismatch_beats, env.mismatch_maps));
+  if (filed_failure != "" && mixed_failure != "") tb_fail({filed_failure, ", and ", mixed_failure});
+  check(filed_failure == "", filed_failure);
+  check(mixed_failure == "", mixed_failure);
+endtask
