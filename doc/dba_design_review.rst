@@ -8,8 +8,12 @@ the specification (D6, D7), and a second reviewer, given the requirements and
 the specification, worked further cases through it (D8 to D18). D19 to D22
 came up after the design was built. The fix of D22 was reviewed in the same
 way by a reviewer given the requirements and the changed specification (D23).
-Each row keeps the failing case, its severity, what we changed and the test or
-run that covers it. Test names are those of the block's regression list.
+D24 also came up after the design was built, and its fix was reviewed by a
+reviewer given the requirements and the changed specification, who worked
+cases through an independent model of the surplus rules (D25 to D28). D25 to
+D28 are still open, and their rows give the fix we propose. Each row keeps the
+failing case, its severity, what we changed and the test or run that covers
+it. Test names are those of the block's regression list.
 
 Findings
 --------
@@ -239,6 +243,79 @@ Findings
        as capped and brings another round.
      - ``dba_soak``, ``dba_over_grant`` (maps with rounds after the third,
        against the reference model)
+   * - D24
+     - Twelve weight-1 entries of one surplus class, one per ONU with a
+       64-word overhead each, at ``FRAME_WORDS`` 789 in the minimum build.
+       The carried remainders let the entries visited first in the first
+       share round spend the overhead that the reserve kept for the entries
+       visited later, so the last entry visited got no record, mostly the
+       same one. Entry 11 went without a record in 52 of 64 maps.
+     - high
+     - The first share round caps each grant by ``free - hold``, where the
+       hold is the class's burst reserve as it then stands plus a word for
+       each entry still to visit, and every entry wants at least one word in
+       that round. A grant held back by capacity carries a remainder of
+       ``2^16 - 1``, and each class's start point moves one eligible entry a
+       map.
+     - ``dba_surplus_reserve`` (three builds)
+   * - D25
+     - Maximum build at 65,535 words, 640 saturated entries of one
+       best-effort class, five to an ONU on 128 ONUs with 64-word overheads,
+       weights 1 and 16 in turn. Only 512 records fit, so 128 entries are
+       refused a record in every map. They stay listed with their weight in
+       ``W'``, their shares of the second and third rounds are left for the
+       fill pass, and the fill pass gives them to the first listed entry,
+       541 words a map on average and 831 at most. Over 256 maps a weight-1
+       entry got 47 % more than its share among the entries with a record.
+     - medium
+     - Proposed: an entry refused for want of a free record or of capacity
+       for its burst cost leaves the list, and its weight is not added to
+       ``W'``. Neither refusal can lift later in the map, because the record
+       count only grows and ``free`` only shrinks. In the same case the fill
+       pass then takes 4 words a map and the excess falls to 3.5 %.
+     - open
+   * - D26
+     - The proportion target cannot hold in two cases the specification
+       allows. With 64 saturated entries of one class on their own ONUs,
+       64-word overheads, one of weight 1 and 63 of weight 255, at
+       ``FRAME_WORDS`` 12,096, the weight-1 share is half a word a map, but
+       the first round wants a word for it, as the no-starvation target
+       needs, so it takes 100.8 % more than its share. In the case of D25 the
+       start point moves one entry a map while 128 entries are refused a
+       record, so over 256 maps an entry is refused in 0 to 128 maps and
+       the totals differ from the weights' proportion by -38.1 % to
+       +52.4 %.
+     - medium
+     - Proposed: the target holds in a class where every entry's share is at
+       least one word a map and no entry is refused a record. Under those
+       conditions the worst error we measured over 256 maps was 3.9 %.
+     - open
+   * - D27
+     - The conditions in the targets name the burst overhead alone. One
+       entry whose ONU has a 64-word overhead and PLOAMu pending, with
+       ``PLOAMU_WORDS`` 40 and ``FRAME_WORDS`` 100, finds capacity for one
+       record and one burst overhead, yet its burst costs 104 words with the
+       PLOAMu words and no record can be made. One entry with a 64-word
+       overhead at ``FRAME_WORDS`` 64 leaves 64 words idle, which the
+       idle-word target allows only for an overhead larger than the words
+       left.
+     - low
+     - Proposed: the targets speak of the burst cost (the overhead plus the
+       PLOAMu words when pending), counted once per ONU, of a free record for
+       each such entry, and of a burst cost that leaves no word of the words
+       left.
+     - open
+   * - D28
+     - In the first share round an entry is refused for want of a free
+       record while ``free - hold`` is also below its want. The remainder
+       rule says only that a grant held back by capacity carries
+       ``2^16 - 1``, so the reference model and the design may carry
+       different remainders and part from the next map on.
+     - low
+     - Proposed: an entry refused a record keeps ``q mod 2^16``, and a
+       refusal for want of capacity for the burst cost counts as held back
+       by capacity.
+     - open
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the
