@@ -1146,8 +1146,7 @@ static void reserve_release(build_t *b, uint32_t onu, uint32_t cost) {
  * Grant of one visit. The capacity is free less the hold in the first share
  * round and free less the fixed cost otherwise. CAPPED means words were
  * granted but fewer than wanted because demand, credit or room is below the
- * want; a grant held only by capacity leaves nothing for another round, so it
- * does not count. HELD means the capacity kept the grant below the rest of
+ * want and capacity did not hold it lower. HELD means the capacity kept the grant below the rest of
  * the minimum, and CUT that the grant found no free record.
  */
 static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, uint32_t hold) {
@@ -1176,7 +1175,7 @@ static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, 
   if (new_record && b->records >= m->map_records) {
     b->events[CNT_RECORD_CUT]++;
     m->map_stat.class_record_cut[c->surplus_class]++;
-    return GRANT_CUT;
+    return outcome | GRANT_CUT;
   }
 
   s->payload += grant;
@@ -1192,7 +1191,7 @@ static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, 
   m->entry_stat[entry].surplus += grant;
   m->map_stat.class_surplus[c->surplus_class] += grant;
   m->map_stat.class_overhead[c->surplus_class] += cost;
-  if (limit < want) outcome |= GRANT_CAPPED;
+  if (limit < want && !(outcome & GRANT_HELD)) outcome |= GRANT_CAPPED;
   return outcome;
 }
 

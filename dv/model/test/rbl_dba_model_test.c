@@ -630,8 +630,8 @@ static void test_burst_reserve(void) {
 
   /* 64 fixed records of ONU 0 fill the map and leave 100 words. Entry 64 of
      ONU 1 is cut in rounds 1 to 3 and the fill pass. From round 2 on it wants
-     100 words and capacity holds it to 36, but a refusal for want of a record
-     keeps q mod 2^16, here 0, as the whole-word shares leave no fraction. */
+     100 words and capacity holds it to 36, so it carries 2^16 - 1 although
+     the record count refuses it as well. */
   m = fresh(128, 16, 64);
   reg_write(m, ADDR_FRAME_WORDS, 64 + 64 + 100);
   rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
@@ -646,7 +646,7 @@ static void test_burst_reserve(void) {
         rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1));
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1) == 4, "cuts %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1));
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64) == 0, "remainder after a cut %d",
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64) == 0xFFFF, "remainder after a cut %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64));
   count = read_map(m, records, &seq);
   CHECK(count == 64, "count %d", count);
