@@ -10,10 +10,11 @@ came up after the design was built. The fix of D22 was reviewed in the same
 way by a reviewer given the requirements and the changed specification (D23).
 D24 also came up after the design was built, and its fix was reviewed by a
 reviewer given the requirements and the changed specification, who worked
-cases through an independent model of the surplus rules (D25 to D28). D25 to
-D28 are still open, and their rows give the fix we propose. Each row keeps the
-failing case, its severity, what we changed and the test or run that covers
-it. Test names are those of the block's regression list.
+cases through an independent model of the surplus rules (D25 to D28). D27
+and D28 were mended in the specification's text. D25 and D26 are still open,
+and their rows give the fix we propose. Each row keeps the failing case, its
+severity, what we changed and the test or run that covers it. Test names are
+those of the block's regression list.
 
 Findings
 --------
@@ -245,11 +246,11 @@ Findings
        against the reference model)
    * - D24
      - Twelve weight-1 entries of one surplus class, one per ONU with a
-       64-word overhead each, at ``FRAME_WORDS`` 789 in the minimum build.
+       64-word overhead each, at ``FRAME_WORDS`` 789 in the default build.
        The carried remainders let the entries visited first in the first
        share round spend the overhead that the reserve kept for the entries
        visited later, so the last entry visited got no record, mostly the
-       same one. Entry 11 went without a record in 52 of 64 maps.
+       same one. Entry 11 went without a record in 52 of the first 64 maps.
      - high
      - The first share round caps each grant by ``free - hold``, where the
        hold is the class's burst reserve as it then stands plus a word for
@@ -300,11 +301,11 @@ Findings
        idle-word target allows only for an overhead larger than the words
        left.
      - low
-     - Proposed: the targets speak of the burst cost (the overhead plus the
+     - The targets now speak of the burst cost (the overhead plus the
        PLOAMu words when pending), counted once per ONU, of a free record for
        each such entry, and of a burst cost that leaves no word of the words
        left.
-     - open
+     - specification text only
    * - D28
      - In the first share round an entry is refused for want of a free
        record while ``free - hold`` is also below its want. The remainder
@@ -312,10 +313,11 @@ Findings
        ``2^16 - 1``, so the reference model and the design may carry
        different remainders and part from the next map on.
      - low
-     - Proposed: an entry refused a record keeps ``q mod 2^16``, and a
-       refusal for want of capacity for the burst cost counts as held back
-       by capacity.
-     - open
+     - The remainder rule now says that a grant held back by capacity
+       carries ``2^16 - 1`` whether or not a record is free, and the
+       reference model and the design do so.
+     - the reference model's own tests (not in ``make test``); no top-level
+       test reaches the case
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the

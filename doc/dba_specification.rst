@@ -325,10 +325,10 @@ entry that the round visits later. When ``free - reserve`` at the start of
 the first round is at least ``N``, every entry of the class that has room and
 a free record is granted at least one word in that round. The start point
 moves the entry visited last, whose grant the hold cuts first, from map to
-map, and the carried remainder gives back what a cut entry was owed. An entry
-whose share comes to less than a word still wants one word in the first round,
-so at a capacity close to one word for each entry the low weights take more
-than their proportion.
+map, and the carried remainder gives back up to a word of what a cut entry
+was owed. An entry whose share comes to less than a word still wants one word
+in the first round, so in a class where a weight's share is below a word a map
+the low weights take more than their proportion.
 
 For example, take twelve weight-1 entries of one class on their own ONUs,
 with a 64-word overhead each and ``FRAME_WORDS`` 789, so ``free - reserve`` is
@@ -475,12 +475,13 @@ Targets
 - Under saturation each surplus class divides the capacity it receives in
   proportion to weight within 5 % over 256 maps. In a class that receives
   capacity, no entry with demand, credit and a nonzero weight goes a map
-  without surplus, provided the capacity covers one record and one burst
-  overhead for each such entry and the record limit is not reached.
+  without surplus, provided the capacity covers one word for each such entry
+  and the burst cost (overhead and PLOAMu words) of each of their ONUs that
+  has no record yet, and a record is free for each such entry without one.
 - No word of a frame is left idle while an eligible entry has demand and
   credit, except words that the 14-bit size of the entry's record, the
-  record limit or a burst overhead larger than the words left prevent it
-  from taking.
+  record limit or a burst cost that leaves no word of the words left
+  prevent it from taking.
 - The worst build time is within ``24 * NUM_ALLOC + 512`` cycles when no
   reports wait at the frame start.
 - Reports are taken at one per cycle into a FIFO with room.
