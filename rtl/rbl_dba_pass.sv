@@ -28,9 +28,9 @@ module rbl_dba_pass
     output logic o_surplus_done,
 
     // Build values
-    input build_cfg_t                         i_build_cfg,
-    input logic       [           WORD_W-1:0] i_free_init,
-    input logic       [          COUNT_W-1:0] i_records_init,
+    input build_cfg_t               i_build_cfg,
+    input logic       [ WORD_W-1:0] i_free_init,
+    input logic       [COUNT_W-1:0] i_records_init,
 
     // Config table
     output logic                            o_cfg_rd_en,
