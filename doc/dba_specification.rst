@@ -314,10 +314,13 @@ An entry refused for want of a record or of capacity for its burst overhead
 stays listed, and it fills no record.
 
 In a share round each entry's remainder is updated at every visit, also when
-the grant is 0 or refused. It becomes ``q mod 2^16``, except when the
-capacity holds the grant below ``min(want, demand, MC, lim)``, whether or not
-a record is free: then it becomes ``2^16 - 1``, so the entry carries up to a
-word of what it was owed into its next visit instead of losing it.
+the grant is 0 or refused. It becomes ``q mod 2^16``, except when
+``q >= 2^16`` and the capacity holds the grant below
+``min(want, demand, MC, lim)``, whether or not a record is free: then it
+becomes ``2^16 - 1``, so the entry carries up to a word of what it was owed
+into its next visit instead of losing it. An entry that wanted its word only
+because of the first round's minimum keeps ``q``, so a class that receives no
+capacity in a map keeps its remainders as they were.
 
 The hold keeps the entries visited first, whose wants the carried remainders
 can raise above their share, from spending the burst cost or the word of an

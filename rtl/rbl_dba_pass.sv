@@ -192,6 +192,7 @@ module rbl_dba_pass
   logic                           p6_takes_more;
   logic                           p6_capped;
   logic           [    REM_W-1:0] p6_new_rem;
+  logic                           p6_whole;
   surplus_class_e                 p6_class;
   logic           [ WEIGHT_W-1:0] p6_weight;
 
@@ -241,6 +242,7 @@ module rbl_dba_pass
       .o_takes_more      (p6_takes_more),
       .o_capped          (p6_capped),
       .o_new_rem         (p6_new_rem),
+      .o_whole           (p6_whole),
       .o_class           (p6_class),
       .o_weight          (p6_weight)
   );
@@ -341,6 +343,7 @@ module rbl_dba_pass
   logic                           d1_takes_more;
   logic                           d1_capped;
   logic           [    REM_W-1:0] d1_new_rem;
+  logic                           d1_whole;
   surplus_class_e                 d1_class;
   logic           [ WEIGHT_W-1:0] d1_weight;
 
@@ -389,6 +392,7 @@ module rbl_dba_pass
       d1_takes_more <= p6_takes_more;
       d1_capped <= p6_capped;
       d1_new_rem <= p6_new_rem;
+      d1_whole <= p6_whole;
       d1_class <= p6_class;
       d1_weight <= p6_weight;
     end
@@ -516,7 +520,9 @@ module rbl_dba_pass
   logic [NUM_CLASSES-1:0] d2_held;
 
   // An entry that the capacity cut carries a full remainder into its next
-  // visit; the update writes it in share rounds only
+  // visit, unless its share came to less than a word and it wanted one only
+  // because of the first round's minimum. The update writes it in share
+  // rounds only.
   always_ff @(posedge i_clk) begin
     if (d1_valid) begin
       d2_pass1          <= d1_pass1;
@@ -529,7 +535,7 @@ module rbl_dba_pass
       d2_active         <= d1_active;
       d2_low_power      <= d1_low_power;
       d2_eligible       <= d1_eligible;
-      d2_new_rem        <= short ? '1 : d1_new_rem;
+      d2_new_rem        <= short && d1_whole ? '1 : d1_new_rem;
       d2_class          <= d1_class;
       d2_weight         <= d1_weight;
       d2_onu            <= d1_onu;

@@ -73,6 +73,7 @@ module rbl_dba_pass_prep
     output logic                                   o_takes_more,
     output logic                                   o_capped,
     output logic           [            REM_W-1:0] o_new_rem,
+    output logic                                   o_whole,
     output surplus_class_e                         o_class,
     output logic           [         WEIGHT_W-1:0] o_weight
 );
@@ -427,6 +428,7 @@ module rbl_dba_pass_prep
   logic                           p4_report_clear;
   logic           [    OCC_W-1:0] p4_want;
   logic           [    REM_W-1:0] p4_new_rem;
+  logic                           p4_whole;
   logic           [ CREDIT_W-1:0] p4_demand_limit;
   logic           [  GRANT_W-1:0] p4_surplus_limit;
   logic                           p4_eligible;
@@ -464,6 +466,7 @@ module rbl_dba_pass_prep
       p4_report_clear     <= p3_report_clear;
       p4_want             <= want;
       p4_new_rem          <= p3_low_sum[REM_W-1:0];
+      p4_whole            <= !share_none;
       p4_demand_limit     <= demand_limit;
       p4_surplus_limit    <= p3_surplus_limit;
       p4_eligible         <= p3_eligible;
@@ -519,6 +522,7 @@ module rbl_dba_pass_prep
   logic                           p5_capped;
   logic           [  GRANT_W-1:0] p5_surplus_limit;
   logic           [    REM_W-1:0] p5_new_rem;
+  logic                           p5_whole;
   logic                           p5_eligible;
 
   always_ff @(posedge i_clk) begin
@@ -555,6 +559,7 @@ module rbl_dba_pass_prep
       p5_capped           <= capped;
       p5_surplus_limit    <= p4_surplus_limit;
       p5_new_rem          <= p4_new_rem;
+      p5_whole            <= p4_whole;
       p5_eligible         <= p4_eligible;
     end
   end
@@ -632,6 +637,7 @@ module rbl_dba_pass_prep
       o_takes_more       <= takes_more;
       o_capped           <= p5_capped;
       o_new_rem          <= p5_new_rem;
+      o_whole            <= p5_whole;
       o_class            <= p5_class;
       o_weight           <= p5_weight;
     end

@@ -1205,8 +1205,9 @@ static int share_grant(build_t *b, int entry, uint32_t share, int first_round, u
   if (first_round && want == 0) want = 1;
   outcome = surplus_grant(b, entry, want, first_round, hold);
   /* An entry that capacity held back carries just under a word to its next
-     visit, in place of what the fraction would have kept. */
-  s->share_rem = (outcome & GRANT_HELD) ? 0xFFFFu : (uint32_t)(q & 0xFFFFu);
+     visit, in place of what the fraction would have kept, when its share came
+     to a word at least. */
+  s->share_rem = ((outcome & GRANT_HELD) && q >= 0x10000u) ? 0xFFFFu : (uint32_t)(q & 0xFFFFu);
   return outcome;
 }
 

@@ -1128,7 +1128,7 @@ static void test_shared_onu(void) {
   static const unsigned credit[5] = {100, 0xFFFF, 50, 0xFFFF, 0xFFFF};
   static const int sizes[4][5] = {
       {100, 4, 50, 1, 1}, {100, 10, 50, 5, 3}, {100, 12, 50, 4, 2}, {100, 11, 50, 5, 2}};
-  static const int quiet_sizes[2][5] = {{-1, -1, 30, -1, -1}, {100, 3, 50, 2, 1}};
+  static const int quiet_sizes[2][5] = {{-1, -1, 30, -1, -1}, {100, 4, 50, 1, 1}};
   uint64_t records[600];
   int payload[5];
   int seq;

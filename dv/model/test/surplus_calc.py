@@ -110,7 +110,7 @@ class Engine:
             if grant == 0:
                 return False, held, False
             if new and self.records >= self.map_records:
-                return False, False, True
+                return False, held, True
             if new:
                 self.records += 1
                 self.payload[e.index] = 0
@@ -130,7 +130,7 @@ class Engine:
             if hold is not None:
                 want = max(want, 1)
             capped, held, cut = visit(e, want, hold)
-            e.rem = WORD - 1 if held and not cut else q % WORD
+            e.rem = WORD - 1 if held and q >= WORD else q % WORD
             return capped
 
         # surplus
