@@ -256,8 +256,8 @@ Findings
        hold is the class's burst reserve as it then stands plus a word for
        each entry still to visit, and every entry wants at least one word in
        that round. A grant held back by capacity carries a remainder of
-       ``2^16 - 1``, and each class's start point moves one eligible entry a
-       map.
+       ``2^16 - 1`` when its share came to a word, and each class's start
+       point moves one eligible entry a map.
      - ``dba_surplus_reserve`` (three builds)
    * - D25
      - Maximum build at 65,535 words, 640 saturated entries of one
