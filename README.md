@@ -191,7 +191,11 @@ and the power state of every ONU. It runs on one 622.08 MHz clock.
   and five surplus classes in strict priority, each divided by weight through
   a serial divider in share rounds that go on while a round caps an entry (up
   to four rounds after a third in a build), so that what an entry cannot take
-  goes to the others by weight, with a carried remainder and a fill pass.
+  goes to the others by weight, with a carried remainder and a fill pass. A
+  class's first round keeps back the burst cost and one word of every entry
+  it has still to visit and starts one entry further on each map, so every
+  eligible entry gets surplus in a map whose capacity for the class covers
+  that.
 - Demand accounting on 24-bit grant counters with per-map snapshots, a report
   window of 2 to 7 maps, stale-report checks and a report FIFO of
   `2 * MAP_RECORDS + 64` that takes one report a cycle.
@@ -258,7 +262,8 @@ keep the runs short.
 |---|---|
 | Longest build not measured at the top level | The longest passes come with a full record count, which keeps every refused entry listed through every round, together with the build's four rounds after a third over a long list. The pass unit's bench measures pass 1 and the surplus at 1,536 (minimum), 4,663 (default) and 17,038 (maximum) cycles in `unit_pass_budget`, within its limit of `22 * NUM_ALLOC + 256`, which leaves `2 * NUM_ALLOC + 256` cycles of the bound for the directed step, the layout walk and publication. No top-level test reaches that case. |
 | Surplus share with many capped entries | A build runs at most four share rounds after a third, in all classes together. When only the record size caps shares in a build, as under saturation, at most four records of a map fill and the four rounds are always enough. A build in which demand or credit caps entries in more than four rounds after a third leaves what the last of them could not take to the fill pass, which gives it to the listed entries in list order, so such a class could cross 5 %. This follows from the specification's rules. No test reaches it. |
-| Last entry of a first round at tight capacity | The design review worked a case through the specification's rules that no test runs: many weight-1 entries on their own ONUs with capacity that covers each burst overhead and about 20 words more. The carried remainders let the first round ask for more than the class's share, so the last entry visited finds less than its burst overhead left and is refused. Because the first round starts at the first entry at or after `m mod NUM_ALLOC`, a class whose entries sit low in the table starts at the same entry in most maps, so the same entry goes without surplus in most maps, against the specification's Targets. |
+| Entries refused a record stay listed (review D25) | Near the record limit, which table entries reach only in the maximum build or behind directed allocations, an entry refused a record keeps its weight in the later rounds, so its share of them is left to the fill pass, which gives it to the first listed entry. The design review's independent model of the specification's rules gave a weight-1 entry 47 % more than its share in a maximum build with 640 saturated entries on 128 ONUs. This case is older than the first round's hold and was not changed with it. No test runs it. |
+| Proportion target against the one-word minimum (review D26) | An entry whose share is below a word a map still wants a word in its class's first round, as the target that no eligible entry goes a map without surplus needs, so it takes more than its proportion (100.8 % over in the review's case of one weight-1 and 63 weight-255 entries at 12,096 words). Near the record limit the start point also decides which entries are refused a record, and the review's model found totals from 38.1 % under to 52.4 % over. Both come from the specification's rules and no test runs them. |
 | Pass bench saturate mix in the open simulator | `unit_pass_saturate` in the maximum build with seed 3 fails under `make test SIM=verilator`, and stands in the block's known-issues list for that simulator. Its random stimulus there holds no share to the record size in its 12 builds, so the bench's own check that the mix reached that case fails. Every table and count matched the bench's model. The team simulator's run, which `make test` uses by default, reaches the case and passes. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
