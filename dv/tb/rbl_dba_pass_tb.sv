@@ -47,7 +47,6 @@ module rbl_dba_pass_tb
   logic                       surplus_start;
   logic                       surplus_done;
   build_cfg_t                 build_cfg;
-  logic       [  ALLOC_W-1:0] rotation;
   logic       [   WORD_W-1:0] free_init;
   logic       [  COUNT_W-1:0] records_init;
   logic                       cfg_rd_en;
@@ -86,7 +85,6 @@ module rbl_dba_pass_tb
       .i_surplus_start     (surplus_start),
       .o_surplus_done      (surplus_done),
       .i_build_cfg         (build_cfg),
-      .i_rotation          (rotation),
       .i_free_init         (free_init),
       .i_records_init      (records_init),
       .o_cfg_rd_en         (cfg_rd_en),
@@ -187,6 +185,10 @@ module rbl_dba_pass_tb
   int      m_class_rounds       [NUM_CLASSES];
   bit      m_class_fill         [NUM_CLASSES];
 
+  // Each class's start point lives in the unit from reset to reset, so the
+  // model keeps its own copy across builds and clears it wherever we reset
+  int      m_start              [NUM_CLASSES];
+
   // What the model saw, so a test can show it reached its cases
   int      seen_fill_passes;
   int      seen_fills_ruled_out;
@@ -202,6 +204,11 @@ module rbl_dba_pass_tb
   int      seen_shortfalls;
   int      seen_reserved_shares;
   int      seen_cuts;
+  int      seen_hold_cuts;
+  int      seen_hold_zeros;
+  int      seen_carries;
+  int      seen_partial_carries;
+  int      seen_least_wants;
 
   function automatic string show_state(input state_t s);
     return $sformatf(
@@ -251,13 +258,18 @@ module rbl_dba_pass_tb
         m_cfg[e].weight != 0 && m_state[e].demand != 0 && m_state[e].max_credit != 0;
   endfunction
 
-  function automatic void model_build(input int rot, input int free_start, input int records_start);
+  function automatic longint burst_cost(input int u);
+    return longint'(build_cfg.overhead[onu_mem[u].profile]) + (onu_mem[u].ploamu ? build_cfg.ploamu_words : 0);
+  endfunction
+
+  function automatic void model_build(input int free_start, input int records_start);
     longint free = free_start;
     int records = records_start;
     bit onu_seen[NUM_ONU];
     bit onu_record[NUM_ONU];
     longint weight_sum[NUM_CLASSES];
     longint reserve[NUM_CLASSES];
+    bit reserve_counts[NUM_CLASSES][NUM_ONU];
     longint dbru_words = build_cfg.dbru_words;
     longint ploamu_words = build_cfg.ploamu_words;
 
@@ -382,17 +394,18 @@ module rbl_dba_pass_tb
       end
     end
 
-    // Burst reserve of each class: every ONU with an eligible entry of the
-    // class and no record after pass 1, once
+    // Burst reserve of each class after pass 1: every ONU with an eligible
+    // entry of the class and no record, once. An ONU's first surplus record
+    // takes its cost out again, in every class that counts it.
     foreach (reserve[c]) reserve[c] = 0;
     for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
       for (int u = 0; u < NUM_ONU; u++) begin
-        bit counted = 0;
+        reserve_counts[cls-1][u] = 0;
         for (int e = 0; e < NUM_ALLOC; e++) begin
-          if (!counted && int'(m_cfg[e].onu) == u && !onu_record[u] && m_eligible(e, cls)) begin
-            reserve[cls-1] += build_cfg.overhead[onu_mem[u].profile]
-                + (onu_mem[u].ploamu ? ploamu_words : 0);
-            counted = 1;
+          if (!reserve_counts[cls-1][u] && int'(m_cfg[e].onu) == u && !onu_record[u] && m_eligible(e, cls))
+          begin
+            reserve[cls-1] += burst_cost(u);
+            reserve_counts[cls-1][u] = 1;
           end
         end
       end
@@ -405,6 +418,7 @@ module rbl_dba_pass_tb
       longint share;
       int list[$];
       int next_list[$];
+      int eligible_count;
       longint list_weight;
       bit demand_met = 0;
       bit capped;
@@ -412,10 +426,16 @@ module rbl_dba_pass_tb
       if (weight_sum[cls-1] == 0) continue;
       share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
       if (reserve[cls-1] > 0) seen_reserved_shares++;
+
+      // First round from the start point, which moves one past its first entry
       list.delete();
       for (int k = 0; k < NUM_ALLOC; k++) begin
-        if (m_eligible((rot + k) % NUM_ALLOC, cls)) list.push_back((rot + k) % NUM_ALLOC);
+        int e = (m_start[cls-1] + k) % NUM_ALLOC;
+        if (m_eligible(e, cls)) list.push_back(e);
       end
+      eligible_count = list.size();
+      m_start[cls-1] = (list[0] + 1) % NUM_ALLOC;
+
       for (int round = 0; round < 8; round++) begin
         if (round > 0) begin
           if (!(free > 0 && list.size() > 0)) begin
@@ -442,26 +462,41 @@ module rbl_dba_pass_tb
         foreach (list[k]) begin
           int e = list[k];
           config_t c = m_cfg[e];
-          onu_state_t o = onu_mem[c.onu];
           state_t s = m_state[e];
-          longint want, lim, fixed_cost, g;
+          longint q, want, lim, fixed_cost, uncut, cap, g;
           if (!fill) begin
-            longint q = longint'(c.weight) * share + s.share_rem;
+            q = longint'(c.weight) * share + s.share_rem;
             want = q >> 16;
-            s.share_rem = REM_W'(q & 16'hFFFF);
+            if (round == 0 && want == 0) begin
+              want = 1;
+              seen_least_wants++;
+            end
           end else begin
             want = s.demand;
           end
           lim = GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload;
           fixed_cost = 0;
-          if (!s.has_record && !onu_record[c.onu]) begin
-            fixed_cost = build_cfg.overhead[o.profile] + (o.ploamu ? ploamu_words : 0);
+          if (!s.has_record && !onu_record[c.onu]) fixed_cost = burst_cost(c.onu);
+
+          // The first round holds the class's reserve as it stands and a
+          // word for each entry still to visit
+          uncut = min2(min2(want, s.demand), min2(s.max_credit, lim));
+          if (round == 0) cap = free - reserve[cls-1] - (eligible_count - 1 - k);
+          else cap = free - fixed_cost;
+          if (cap < 0) cap = 0;
+          g = fixed_cost > free ? 0 : min2(uncut, cap);
+          if (round == 0 && fixed_cost <= free && g < min2(uncut, free - fixed_cost)) begin
+            seen_hold_cuts++;
+            if (g == 0) seen_hold_zeros++;
           end
-          if (fixed_cost > free) begin
-            g = 0;
-          end else begin
-            g = min2(min2(min2(want, s.demand), min2(s.max_credit, free - fixed_cost)), lim);
+
+          // What capacity held back is carried, a record refused is not
+          if (!fill) begin
+            s.share_rem = g < uncut ? REM_W'(16'hFFFF) : REM_W'(q & 16'hFFFF);
+            if (g < uncut) seen_carries++;
+            if (g < uncut && g > 0) seen_partial_carries++;
           end
+
           if (g > 0 && !s.has_record && records >= MAP_RECORDS) begin
             m_cuts++;
             seen_records_full++;
@@ -477,6 +512,12 @@ module rbl_dba_pass_tb
             free -= fixed_cost + g;
             s.max_credit = CREDIT_W'(s.max_credit - g);
             s.demand = OCC_W'(s.demand - g);
+            if (!onu_record[c.onu]) begin
+              for (int r = 0; r < NUM_CLASSES; r++) begin
+                if (reserve_counts[r][c.onu]) reserve[r] -= burst_cost(c.onu);
+                reserve_counts[r][c.onu] = 0;
+              end
+            end
             if (!s.has_record) begin
               s.has_record = 1;
               records++;
@@ -791,7 +832,6 @@ module rbl_dba_pass_tb
   endtask
 
   task automatic run_build(input bit abort);
-    int rot = build_number % NUM_ALLOC;
     int free_start;
     int records_start;
     int pass1_cycles;
@@ -811,10 +851,9 @@ module rbl_dba_pass_tb
     m_state = state_mem;
     m_new   = new_mem;
     m_rep   = rep_mem;
-    model_build(rot, free_start, records_start);
+    model_build(free_start, records_start);
 
     @(posedge clk);
-    rotation <= ALLOC_W'(rot);
     build_start <= 1'b1;
     @(posedge clk);
     build_start <= 1'b0;
@@ -837,6 +876,7 @@ module rbl_dba_pass_tb
       repeat (pick(1, 20 * NUM_ALLOC)) @(posedge clk);
       rst_n <= 1'b0;
       counting <= 1'b0;
+      foreach (m_start[c]) m_start[c] = 0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
@@ -936,7 +976,7 @@ module rbl_dba_pass_tb
     limit_build = 1'b0;
     free_init = '0;
     records_init = '0;
-    rotation = '0;
+    foreach (m_start[c]) m_start[c] = 0;
     build_number = int'($urandom % 1024);
     random_build_cfg();
     random_tables();
@@ -982,10 +1022,16 @@ module rbl_dba_pass_tb
     metric("shortfalls", $sformatf("%0d", seen_shortfalls));
     metric("reserved_shares", $sformatf("%0d", seen_reserved_shares));
     metric("record_cuts", $sformatf("%0d", seen_cuts));
+    metric("least_wants", $sformatf("%0d", seen_least_wants));
+    metric("hold_cuts", $sformatf("%0d", seen_hold_cuts));
+    metric("hold_cuts_to_zero", $sformatf("%0d", seen_hold_zeros));
+    metric("remainder_carries", $sformatf("%0d", seen_carries));
+    metric("carries_after_grant", $sformatf("%0d", seen_partial_carries));
 
     // Each test must reach what it is about
     if (seen_share_passes == 0 || seen_surplus_grants == 0) tb_fail("no surplus grant made");
     if (mix != MIX_BUDGET && seen_reserved_shares == 0) tb_fail("no share with a burst reserve");
+    if (mix != MIX_BUDGET && seen_carries == 0) tb_fail("no remainder carried past a capacity cut");
     if (seen_new_resets == 0) tb_fail("no config reset");
     if (mix != MIX_BUDGET && seen_report_clears == 0) tb_fail("no report cleared");
     if (mix == MIX_RECORDS && seen_records_full == 0) tb_fail("record limit never reached");
