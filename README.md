@@ -265,5 +265,6 @@ keep the runs short.
 | Entries refused a record stay listed (review D25) | Near the record limit, which table entries reach only in the maximum build or behind directed allocations, an entry refused a record keeps its weight in the later rounds, so its share of them is left to the fill pass, which gives it to the first listed entry. The design review's independent model of the specification's rules gave a weight-1 entry 47 % more than its share in a maximum build with 640 saturated entries on 128 ONUs. This case is older than the first round's hold and was not changed with it. No test runs it. |
 | Proportion target against the one-word minimum (review D26) | An entry whose share is below a word a map still wants a word in its class's first round, as the target that no eligible entry goes a map without surplus needs, so it takes more than its proportion (100.8 % over in the review's case of one weight-1 and 63 weight-255 entries at 12,096 words). Near the record limit the start point also decides which entries are refused a record, and the review's model found totals from 38.1 % under to 52.4 % over. Both come from the specification's rules and no test runs them. |
 | Pass bench saturate mix in the open simulator | `unit_pass_saturate` in the maximum build with seed 3 fails under `make test SIM=verilator`, and stands in the block's known-issues list for that simulator. Its random stimulus there holds no share to the record size in its 12 builds, so the bench's own check that the mix reached that case fails. Every table and count matched the bench's model. The team simulator's run, which `make test` uses by default, reaches the case and passes. |
+| First round's hold in the pass unit's bench | The bench's model follows the hold, the one-word want, the carried remainder and the start points, and every table matched in the ten runs of the list. Its stimulus barely reaches them: a grant cut by the hold only in `unit_pass_records` (22 times, all cut to nothing), and a carried remainder 3 to 24 times a run in the minimum and default builds but never in the maximum build's random and saturate runs. The bench counts these and does not fail on a zero count. The hold and the carry are run at the top level by `dba_surplus_reserve` in the three builds. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
