@@ -240,17 +240,17 @@ in the team simulator unless the table says otherwise.
 
 | Target | Measured | Make target, test |
 |---|---|---|
-| Every map holds exactly the reference model's beats | every beat of every map checked in 133 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
+| Every map holds exactly the reference model's beats | every beat of every map checked in 136 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
 | Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
 | Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
-| Surplus shares within 5 % of weight over 256 maps | worst 0.09 % (minimum), 0.37 % (default), 3.14 % (maximum) under saturation; 0.04 % in every build for a class whose two heaviest shares pass the 14-bit record size, and 0.01 % in every build for a class whose first three records fill one after the other | `make test`, `dba_surplus_saturation`, `dba_surplus_capped`, `dba_surplus_chain` |
-| No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds | `make test`, `dba_surplus_saturation` |
-| Build time within `24 * NUM_ALLOC + 512` cycles | worst 582 of 2,050 (minimum), 1,605 of 6,658 (default), 5,223 of 25,090 (maximum) in `dba_soak`, and 646 of 2,048 and 5,438 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
+| Surplus shares within 5 % of weight over 256 maps | worst 0.40 % (minimum), 0.52 % (default), 0.59 % (maximum) under saturation; 0.02 % in every build for a class whose two heaviest shares pass the 14-bit record size, 0.00 % in every build for a class whose first three records fill one after the other, and 0.22 % in every build for twelve weight-1 entries with 1.75 words each beyond their burst overheads | `make test`, `dba_surplus_saturation`, `dba_surplus_capped`, `dba_surplus_chain`, `dba_surplus_reserve` |
+| No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds; at a capacity of one word and one burst cost an entry, every entry had a record of at least one word in each of 256 maps with no idle word, for twelve weight-1 entries and for ten entries of two classes on four profiles with a shared ONU and PLOAMu pending | `make test`, `dba_surplus_saturation`, `dba_surplus_reserve` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 582 of 2,050 (minimum), 1,605 of 6,658 (default), 5,387 of 25,090 (maximum) in `dba_soak`, and 630 of 2,048 and 5,438 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset (a1m20) | `make mutants` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,516 cells, 11,020 registers, 15,150.3 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 165.5 ps to spare by the synthesis tool's layout estimate, −175.8 ps worst and −2,146.0 ps total before repair, from the APB enable input to the event counters | `make synth-dba` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,135 cells, 11,176 registers, 15,230.7 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 207.5 ps to spare by the synthesis tool's layout estimate, −14.7 ps worst and −14.7 ps total before repair, from the pass unit's registered config word to its weight-times-share product | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
 soon as a map has been read in the long tests, instead of every 77,760, to
