@@ -1146,8 +1146,9 @@ static void reserve_release(build_t *b, uint32_t onu, uint32_t cost) {
  * Grant of one visit. The capacity is free less the hold in the first share
  * round and free less the fixed cost otherwise. CAPPED means words were
  * granted but fewer than wanted because demand, credit or room is below the
- * want and capacity did not hold it lower. HELD means the capacity kept the grant below the rest of
- * the minimum, and CUT that the grant found no free record.
+ * want and capacity did not hold it lower. HELD means the capacity kept the
+ * grant below the rest of the minimum, and CUT that the grant found no free
+ * record.
  */
 static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, uint32_t hold) {
   model_t *m = b->m;
