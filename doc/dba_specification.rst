@@ -286,10 +286,9 @@ For a class with weight sum ``W``:
    class. An entry is capped when it is granted words and its grant is below
    its want because its demand, ``MC`` or ``lim`` is, and capacity did not
    hold it lower (a grant held by capacity in a later round leaves no
-   capacity for another round). Each round starts from
-   an empty list and ``W' = 0``. The divider gives
-   ``share = floor(free * 2^16 / W')`` with ``W'`` and ``free`` as the previous
-   round left them (no reserve). The entries of the previous round's list are
+   capacity for another round). Each round starts from an empty list and
+   ``W' = 0``. The divider gives ``share = floor(free * 2^16 / W')`` with
+   ``W'`` and ``free`` as the previous round left them (no reserve). The entries of the previous round's list are
    visited in list order. Each one computes ``q`` as in step 2 and wants
    ``floor(q / 2^16)`` words, and each one that can still take words after its
    grant is appended to the new list.
@@ -353,13 +352,14 @@ the fill pass. A class runs at most seven rounds.
 
 For example, take five entries of one class on their own ONUs with weights
 255, 60, 14, 3 and 1, all saturated, ``FRAME_WORDS`` 65,535 and a 64-word
-overhead for each ONU, so the class divides 65,215 words. The first round
-wants about 49,940 words for the weight-255 entry and fills its record. The
+overhead for each ONU, so the class divides 65,215 words. In the first map
+after reset the first round wants about 49,940 words for the weight-255 entry and fills its record. The
 second round divides the 33,559 words left by 78 and fills the weight-60
 record, and the third divides 21,180 by 18 and fills the weight-14 record.
 Because the third round capped an entry, a fourth runs. It divides the 8,856
 words left by 4, and the weight-3 and weight-1 entries end with 12,050 and
-4,016 words, 3 to 1. No word is left for the fill pass.
+4,016 words, 3 to 1. No word is left for the fill pass. Later maps carry
+other remainders in and give 12,049 and 4,017 words in some of them.
 
 Layout
 ~~~~~~
