@@ -616,6 +616,9 @@ def read_table(path=TABLE):
             fields = line.split("\t")
             if not line or fields[0] == "id":
                 continue
+            if len(fields) != len(COLUMNS):
+                raise ValueError(f"{path} line {number + 1} has {len(fields)} fields, "
+                                 f"not {len(COLUMNS)}")
             rows.append(dict(zip(COLUMNS, fields)))
     return rows, notes
 

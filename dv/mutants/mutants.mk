@@ -1,24 +1,26 @@
 # Mutation testing, included by the Makefile
 
-# Units whose own tests pass; only their rows of the mutant table run. A test
+# Units whose rows run, every row of the table by default. A list of units runs
+# only their rows, and none (or an empty list) leaves that block out. A test
 # that passed in make test on the same sources is not run again on a clean copy.
-MUTANT_UNITS ?= engine wake_detect sequencer negotiation timebase_core timebase_main timebase \
-	estimator grant_sched regs
+MUTANT_UNITS ?= all
+DBA_MUTANT_UNITS ?= all
 
-# The same for the allocation engine's table, run after the controller's
-DBA_MUTANT_UNITS ?= frame tables report pass layout map_out onu regs
+mutant_units = $(if $(filter-out all,$(1)),--units '$(1)')
 
 .PHONY: mutants
 
-# An empty list, or none, leaves that block's rows out
+# Each proof runs on one job and takes one of the JOBS slots, so the proofs and
+# the simulations together keep to about JOBS processes
+
 mutants:
 	@status=0; \
 	$(if $(filter-out none,$(MUTANT_UNITS)),SIM_COMPILE='$(SIM_COMPILE)' SIM_RUN='$(SIM_RUN)' \
-	  python3 dv/mutants/run_mutants.py --units '$(MUTANT_UNITS)' --jobs $(JOBS) \
+	  python3 dv/mutants/run_mutants.py $(call mutant_units,$(MUTANT_UNITS)) --jobs $(JOBS) \
 	  --out $(OUT)/mutants --clean-logs $(OUT)/test-$(SIM) $(MUTANT_ARGS) || status=1;) \
 	$(if $(filter-out none,$(DBA_MUTANT_UNITS)),echo "allocation engine"; \
 	SIM_COMPILE='$(DBA_SIM_COMPILE)' SIM_RUN='$(DBA_SIM_RUN)' \
 	  python3 dv/mutants/run_mutants.py --block dba --table dv/mutants/dba_mutants.tsv \
-	  --units '$(DBA_MUTANT_UNITS)' --jobs $(JOBS) --out $(OUT)/mutants/dba \
+	  $(call mutant_units,$(DBA_MUTANT_UNITS)) --jobs $(JOBS) --out $(OUT)/mutants/dba \
 	  --clean-logs $(OUT)/test-dba-$(SIM) $(DBA_MUTANT_ARGS) || status=1;) \
 	exit $$status

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Plant each mutant of the table in a copy of rtl/, build it and run its test."""
+"""Plant each mutant of the table in a copy of rtl/ and run its test or its proof."""
 import argparse
 import concurrent.futures
 import hashlib
@@ -24,6 +24,9 @@ run_regress = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(run_regress)
 
 FAILURE = re.compile(r"^RESULT FAIL|%Error|^ERROR|Assertion failed|\$fatal|FATAL", re.M)
+EQUIVALENT = re.compile(r"equivalent:\s*(\S+)(?:\s+inputs\s+(\w+))?\s*$")
+BLOCK_NAMES = {"psm": "controller", "dba": "allocation engine"}
+WAIVER_LIMIT = 2
 
 
 def declared_params(bench):
@@ -117,16 +120,26 @@ def regression_pass(folder, key, since):
             and not FAILURE.search(text))
 
 
-def prove(work, config, jobs, timeout):
-    """Run the row's equivalence proof against the copy; returns (outcome, detail, seconds).
+def proof_problem(config):
+    """Why a row's proof config cannot prove it equivalent, or None."""
+    if config.endswith(".mcy"):
+        return f"{config} is an mcy config, and this runner has no mcy flow yet"
+    if not config.endswith(".eqy"):
+        return f"{config} is no eqy or mcy config, and only those prove a row equivalent"
+    if not os.path.isfile(os.path.join(ROOT, config)):
+        return f"{config} does not exist"
+    if shutil.which("eqy") is None:
+        return "eqy is not installed"
+    return None
 
-    An eqy config compares the copy with gold/. An sby config proves a property of
-    the unchanged unit under gold/ that makes the row's change invisible."""
+
+def prove(work, config, jobs, timeout):
+    """Run the row's eqy config, which compares the copy under rtl/ with gold/."""
     os.symlink(os.path.relpath(os.path.join(ROOT, "rtl"), work), os.path.join(work, "gold"))
-    tool = "sby" if config.endswith(".sby") else "eqy"
+    log_path = os.path.join(work, "eqy.log")
     start = time.time()
-    with open(os.path.join(work, f"{tool}.log"), "w") as log:
-        process = subprocess.Popen([tool, "-f", "-j", str(jobs), "-d", tool,
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", "eqy",
                                     os.path.join(ROOT, config)], cwd=work, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
@@ -134,14 +147,14 @@ def prove(work, config, jobs, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "time-out", f"no proof in {timeout:.0f} s", time.time() - start
+            return "proof time-out", f"no proof in {timeout:.0f} s", time.time() - start
     elapsed = time.time() - start
-    text = open(os.path.join(work, f"{tool}.log"), errors="replace").read()
-    if code == 0 and re.search(r"DONE \(PASS", text):
-        return "proved", f"equivalent by {config}", elapsed
-    failed = re.findall(r"Failed to prove equivalence of partition (\S+)", text)
-    failed += re.findall(r"Assert failed in \S+: (\S+)", text)
-    detail = f"not proved: {', '.join(failed[:3])}" if failed else f"{tool} exit {code}"
+    text = open(log_path, errors="replace").read()
+    if (code == 0 and "Successfully proved designs equivalent" in text
+            and re.search(r"DONE \(PASS", text)):
+        return "proved", f"proved by {config}", elapsed
+    failed = sorted(set(re.findall(r"Failed to prove equivalence of partition (\S+)", text)))
+    detail = f"not proved: {', '.join(failed[:3])}" if failed else f"eqy exit {code}, no PASS"
     return "not proved", detail, elapsed
 
 
@@ -175,11 +188,26 @@ def build_and_run(work, build, test, seed, timeout, compile_cmd, run_cmd):
     failed = FAILURE.search(text)
     if code == 0 and passed and not failed:
         return "pass", "", elapsed
-    line = failed.group(0) if failed else f"exit {code}, no PASS line"
-    if failed:
-        whole = text[failed.start():].split("\n", 1)[0]
-        line = whole[:120]
-    return "fail", line, elapsed
+    if not failed:
+        return "no result", f"exit {code}, neither a PASS nor a failure line", elapsed
+    return "fail", text[failed.start():].split("\n", 1)[0][:120], elapsed
+
+
+def table_problems(rows):
+    """Breaches of the table's own rules, over every row whatever is selected."""
+    problems = []
+    ids = [row["id"] for row in rows]
+    twice = sorted({name for name in ids if ids.count(name) > 1})
+    if twice:
+        problems.append(f"rows listed more than once: {' '.join(twice)}")
+    waived = [row for row in rows if row["result"].startswith("waived")]
+    if len(waived) > WAIVER_LIMIT:
+        problems.append(f"{len(waived)} rows are waived ({' '.join(r['id'] for r in waived)}), "
+                        f"at most {WAIVER_LIMIT} may be")
+    for row in waived:
+        if not re.match(r"waived:\s*\S", row["result"]):
+            problems.append(f"{row['id']} is waived without a reason")
+    return problems
 
 
 def main():
@@ -189,7 +217,8 @@ def main():
     parser.add_argument("--units", default="", help="run only the rows of these units")
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="simulations and proofs at once")
     parser.add_argument("--timeout-factor", type=float, default=5.0,
                         help="wall-clock limit of a mutant run, times the clean run")
     parser.add_argument("--min-timeout", type=float, default=120.0)
@@ -198,12 +227,15 @@ def main():
                         help="logs of make test, whose passing runs replace clean runs")
     parser.add_argument("--logged-time", type=float, default=120.0,
                         help="clean run time assumed for a run taken from those logs")
-    parser.add_argument("--proof-jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--proof-timeout", type=float, default=1800.0)
-    parser.add_argument("--reprove", action="store_true",
-                        help="rerun every equivalence proof, even where its inputs are unchanged")
+    parser.add_argument("--proof-jobs", type=int, default=1,
+                        help="jobs of one proof, which also takes one of --jobs")
+    parser.add_argument("--proof-timeout", type=float, default=600.0,
+                        help="wall-clock limit of one proof")
+    parser.add_argument("--reuse-recorded-proofs", action="store_true",
+                        help="for quick local runs: take a row as equivalent without its proof "
+                             "where its recorded digest matches its inputs")
     parser.add_argument("--record", action="store_true",
-                        help="write the outcomes into the table's result column")
+                        help="write the outcomes and new proof digests into the result column")
     parser.add_argument("--tests", default="",
                         help="run the rows against these tests instead of their own, to find "
                              "a test that kills a survivor; never recorded")
@@ -215,33 +247,52 @@ def main():
         print("SIM_COMPILE and SIM_RUN must be set, as make passes them")
         return 2
     select_block(args.block)
+    name = BLOCK_NAMES[args.block]
     if not args.table:
         args.table = draw_mutants.BLOCKS[args.block]["table"]
     started = time.time()
-    rows, notes = draw_mutants.read_table(args.table)
-    units = set(args.units.split())
-    ids = set(args.ids.replace(",", " ").split())
+    try:
+        rows, notes = draw_mutants.read_table(args.table)
+    except (OSError, ValueError) as error:
+        print(f"{name}: cannot read the table: {error}")
+        return 1
+    problems = table_problems(rows)
+
+    # Selection
+    units = args.units.split()
+    ids = args.ids.replace(",", " ").split()
+    known_units = {unit for unit, _ in draw_mutants.BLOCKS[args.block]["units"]}
+    unknown = [u for u in units if u not in known_units] + \
+        [i for i in ids if i not in {row["id"] for row in rows}]
+    if unknown:
+        print(f"{name}: no such unit or row: {' '.join(unknown)}")
+        return 1
     chosen = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
     if not chosen:
-        print("no mutants selected")
+        print(f"{name}: no rows selected")
         return 1
     if args.tests:
         args.record = False
-        chosen = [dict(row, test=test, id=f"{row['id']}.{test}") for row in chosen
-                  for test in args.tests.split()]
+        chosen = [dict(row, test=test, id=f"{row['id']}.{test}", result="not run")
+                  for row in chosen for test in args.tests.split()]
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
+    def key_of(row):
+        return row["build"], row["test"], row["seed"]
+
     # Clean runs of every test used, on an unchanged copy: a test that fails here kills nothing
-    runs = sorted({(r["build"], r["test"], r["seed"]) for r in chosen
-                   if r["test"] != "to choose" and not r["result"].startswith("equivalent:")})
+    proofs = [row for row in chosen if row["result"].startswith("equivalent")]
+    sims = [row for row in chosen if row not in proofs]
+    runs = sorted({key_of(row) for row in sims if row["test"] != "to choose"})
 
     def clean_run(key):
-        build, test, seed = key
-        work = os.path.join(out, "clean", f"{build}.{test}.{seed}")
-        prepare(None, work)
-        return key, build_and_run(work, build, test, seed, args.clean_timeout, compile_cmd,
-                                  run_cmd)
+        try:
+            work = os.path.join(out, "clean", ".".join(key))
+            prepare(None, work)
+            return key, build_and_run(work, *key, args.clean_timeout, compile_cmd, run_cmd)
+        except Exception as error:
+            return key, ("crash", f"{type(error).__name__}: {error}", 0.0)
 
     # A passing run of make test on the same sources stands for the clean run
     clean = {}
@@ -251,78 +302,127 @@ def main():
             runs.remove(key)
             clean[key] = ("pass", args.logged_time)
             print(f"clean {key[0]} {key[1]} {key[2]}: passes in make test", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, (outcome, detail, elapsed) in pool.map(clean_run, runs):
-            clean[key] = (outcome, elapsed)
-            state = "passes" if outcome == "pass" else f"does not pass ({outcome}: {detail})"
-            print(f"clean {key[0]} {key[1]} {key[2]}: {state}, {elapsed:.1f} s", flush=True)
 
-    def mutant_run(row):
-        key = (row["build"], row["test"], row["seed"])
-        proof = re.match(r"equivalent: (\S+)(?: inputs (\w+))?", row["result"])
-        if not proof and row["test"] == "to choose":
-            return row, "not run", "no test chosen", 0.0, None
-        if not proof and clean[key][0] != "pass":
-            return row, "not run", "its test does not pass on the clean copy", 0.0, None
+    stale = []
+
+    def proof_run(row):
+        proof = EQUIVALENT.match(row["result"])
+        if not proof:
+            return "no proof", "the result names no proof config", 0.0, None
+        config, recorded = proof.groups()
+        problem = proof_problem(config)
+        if problem:
+            return "no proof", problem, 0.0, None
         work = os.path.join(out, row["id"])
         used = prepare(row, work)
         if used is None:
-            return row, "line gone", "the old text is on no line of the file", 0.0, None
+            return "line gone", "the old text is on no line of the file", 0.0, None
+        digest = proof_digest(config)
+        if recorded == digest and args.reuse_recorded_proofs:
+            return "equivalent", "proof not rerun, its recorded inputs are unchanged", 0.0, used
+        outcome, detail, elapsed = prove(work, config, args.proof_jobs, args.proof_timeout)
+        if recorded != digest:
+            stale.append(row["id"])
+            detail += (f", inputs changed since the recorded proof ({recorded} recorded, now "
+                       f"{digest})" if recorded else f", no inputs recorded (now {digest})")
+        if outcome != "proved":
+            return outcome, detail, elapsed, used
+        row["result"] = f"equivalent: {config} inputs {digest}"
+        return "equivalent", detail, elapsed, used
 
-        # A row proved equivalent reruns its proof when any of its inputs changed
-        if proof:
-            digest = proof_digest(proof.group(1))
-            if proof.group(2) == digest and not args.reprove:
-                return row, "equivalent", "proof inputs unchanged", 0.0, used
-            outcome, detail, elapsed = prove(work, proof.group(1), args.proof_jobs,
-                                             args.proof_timeout)
-            if outcome == "proved":
-                row["result"] = f"equivalent: {proof.group(1)} inputs {digest}"
-                return row, "equivalent", detail, elapsed, used
-            return row, "survived", detail, elapsed, used
-
+    def sim_run(row):
+        key = key_of(row)
+        if row["test"] == "to choose":
+            return "not run", "no test chosen", 0.0, None
+        if clean[key][0] != "pass":
+            return "not run", "its test does not pass on the clean copy", 0.0, None
+        work = os.path.join(out, row["id"])
+        used = prepare(row, work)
+        if used is None:
+            return "line gone", "the old text is on no line of the file", 0.0, None
         timeout = max(args.min_timeout, args.timeout_factor * clean[key][1])
         outcome, detail, elapsed = build_and_run(work, *key, timeout, compile_cmd, run_cmd)
         verdict = {"pass": "survived", "fail": "killed", "no build": "no build",
-                   "time-out": "no kill"}[outcome]
-        return row, verdict, detail, elapsed, used
+                   "time-out": "no kill", "no result": "no result"}[outcome]
+        return verdict, detail, elapsed, used
 
-    results = []
+    def guarded(task, row):
+        try:
+            return task(row)
+        except Exception as error:
+            return "crash", f"{type(error).__name__}: {error}", 0.0, None
+
+    # Proofs are the longest tasks, so they start first and the simulations fill the other jobs
+    futures = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail, elapsed, used in pool.map(mutant_run, chosen):
-            moved = f" (now line {used})" if used and used != int(row["line"]) else ""
-            print(f"{verdict.upper():9} {row['id']} {row['unit']} {row['file']}:{row['line']}"
-                  f"{moved} {row['operator']} {row['build']} {row['test']} {row['seed']} "
-                  f"{elapsed:.1f} s {detail}".rstrip(), flush=True)
-            results.append((row, verdict, detail))
+        for row in proofs:
+            futures[row["id"]] = pool.submit(guarded, proof_run, row)
+        for row in sims:
+            if key_of(row) not in runs:
+                futures[row["id"]] = pool.submit(guarded, sim_run, row)
+        waiting = [pool.submit(clean_run, key) for key in runs]
+        for done in concurrent.futures.as_completed(waiting):
+            key, (outcome, detail, elapsed) = done.result()
+            clean[key] = (outcome, elapsed)
+            state = "passes" if outcome == "pass" else f"does not pass ({outcome}: {detail})"
+            print(f"clean {key[0]} {key[1]} {key[2]}: {state}, {elapsed:.1f} s", flush=True)
+            for row in sims:
+                if key_of(row) == key:
+                    futures[row["id"]] = pool.submit(guarded, sim_run, row)
 
-    done = ("killed", "equivalent")
-    passed = [r for r, v, _ in results if v in done]
-    waived = [(r, v) for r, v, _ in results if v not in done and r["result"].startswith("waived")]
-    failed = [(r, v) for r, v, _ in results
-              if v not in done and not r["result"].startswith("waived")]
-    if waived:
-        print("waived:")
-        for row, verdict in waived:
-            print(f"  {row['id']} {verdict}: {row['result']}")
+        results = []
+        for row in chosen:
+            verdict, detail, elapsed, used = futures[row["id"]].result()
+            waived = row["result"].startswith("waived")
+            if waived:
+                state = "killed by its test" if verdict == "killed" else "not killed by its test"
+                detail = f"{detail}; waived, {state}" if detail else f"waived, {state}"
+            moved = f" (now line {used})" if used and used != int(row["line"]) else ""
+            what = EQUIVALENT.match(row["result"]).group(1) if row in proofs else \
+                " ".join(key_of(row))
+            print(f"{verdict.upper():9} {row['id']} {row['unit']} {row['file']}:{row['line']}"
+                  f"{moved} {row['operator']} {what} {elapsed:.1f} s {detail}".rstrip(),
+                  flush=True)
+            if verdict in ("killed", "equivalent"):
+                results.append((row, verdict, "passed"))
+            elif waived and verdict == "survived" and not problems:
+                results.append((row, verdict, "waived"))
+            else:
+                results.append((row, verdict, "failed"))
+
     if args.record:
-        outcome = {row["id"]: verdict for row, verdict, _ in results}
-        recorded = {row["id"]: row["result"] for row, _, _ in results}
+        outcome = {row["id"]: (verdict, row["result"]) for row, verdict, _ in results}
         for row in rows:
-            verdict = outcome.get(row["id"])
+            verdict, result = outcome.get(row["id"], (None, None))
             if verdict == "equivalent":
-                row["result"] = recorded[row["id"]]
+                row["result"] = result
             elif verdict and (verdict == "killed" or not row["result"].startswith(
                     ("waived", "equivalent"))):
                 row["result"] = verdict
         draw_mutants.write_table(rows, notes, args.table)
-    counts = {}
-    for _, verdict, _ in results:
-        counts[verdict] = counts.get(verdict, 0) + 1
-    print(", ".join(f"{counts[v]} {v}" for v in sorted(counts)) +
-          f", total run time {time.time() - started:.0f} s")
-    print(f"{len(passed)} passed, {len(failed)} failed")
-    return 0 if not failed else 1
+
+    # Summary over the whole table
+    for problem in problems:
+        print(f"{name}: {problem}")
+    waivers = [row for row in rows if row["result"].startswith("waived")]
+    for row in waivers:
+        print(f"{name}: {row['id']} {row['result']}")
+    if stale:
+        action = "written by --record" if args.record else "--record writes the new digests"
+        print(f"{name}: proof inputs differ from those recorded for {' '.join(stale)}; {action}")
+    tally = {kind: sum(1 for _, _, k in results if k == kind)
+             for kind in ("passed", "waived", "failed")}
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
+    counts = (f"{killed} killed, {tally['passed'] - killed} equivalent, {tally['waived']} "
+              f"waived, {tally['failed']} failed")
+    if args.tests:
+        print(f"{name}: {len(results)} runs against {args.tests}, {counts}")
+    elif len(chosen) == len(rows):
+        print(f"{name}: {len(rows)} rows, {counts}")
+    else:
+        print(f"{name}: {len(chosen)} of the table's {len(rows)} rows run, {counts}")
+    print(f"{name}: {time.time() - started:.0f} s")
+    return 0 if not tally["failed"] and not problems else 1
 
 
 if __name__ == "__main__":
