@@ -304,6 +304,7 @@ def main():
             print(f"clean {key[0]} {key[1]} {key[2]}: passes in make test", flush=True)
 
     stale = []
+    reused = []
 
     def proof_run(row):
         proof = EQUIVALENT.match(row["result"])
@@ -319,6 +320,7 @@ def main():
             return "line gone", "the old text is on no line of the file", 0.0, None
         digest = proof_digest(config)
         if recorded == digest and args.reuse_recorded_proofs:
+            reused.append(row["id"])
             return "equivalent", "proof not rerun, its recorded inputs are unchanged", 0.0, used
         outcome, detail, elapsed = prove(work, config, args.proof_jobs, args.proof_timeout)
         if recorded != digest:
@@ -416,11 +418,13 @@ def main():
     counts = (f"{killed} killed, {tally['passed'] - killed} equivalent, {tally['waived']} "
               f"waived, {tally['failed']} failed")
     if args.tests:
-        print(f"{name}: {len(results)} runs against {args.tests}, {counts}")
+        print(f"{name}: rows run against {args.tests}, {counts}")
     elif len(chosen) == len(rows):
         print(f"{name}: {len(rows)} rows, {counts}")
     else:
         print(f"{name}: {len(chosen)} of the table's {len(rows)} rows run, {counts}")
+    if reused:
+        print(f"{name}: proofs of {' '.join(reused)} taken from the table, not rerun")
     print(f"{name}: {time.time() - started:.0f} s")
     return 0 if not tally["failed"] and not problems else 1
 
