@@ -28,6 +28,12 @@ EQUIVALENT = re.compile(r"equivalent:\s*(\S+)(?:\s+inputs\s+(\w+))?\s*$")
 BLOCK_NAMES = {"psm": "controller", "dba": "allocation engine"}
 WAIVER_LIMIT = 2
 
+# make test's run list and known issues of each block: a row's test must be a run CI makes
+REGRESSION = {
+    "psm": ("dv/tests/cases/regress.list", "dv/tests/cases/known_issues.list"),
+    "dba": ("dv/tests/cases/dba_regress.list", "dv/tests/cases/dba_known_issues.list"),
+}
+
 
 def declared_params(bench):
     """Parameter names a bench declares, so a unit bench gets only those."""
@@ -193,9 +199,20 @@ def build_and_run(work, build, test, seed, timeout, compile_cmd, run_cmd):
     return "fail", text[failed.start():].split("\n", 1)[0][:120], elapsed
 
 
-def table_problems(rows):
+def table_problems(rows, block):
     """Breaches of the table's own rules, over every row whatever is selected."""
     problems = []
+    run_list, known_list = (os.path.join(ROOT, path) for path in REGRESSION[block])
+    listed = {(build, test, str(seed)) for build, test, seed in run_regress.read_list(run_list, "")}
+    known = {key.split(":", 1)[-1] for key in run_regress.read_reasons(known_list)}
+    for row in rows:
+        if EQUIVALENT.match(row["result"]):
+            continue
+        key = (row["build"], row["test"], row["seed"])
+        if key not in listed:
+            problems.append(f"{row['id']} runs {' '.join(key)}, which make test does not run")
+        elif {".".join(key), ".".join(key[:2])} & known:
+            problems.append(f"{row['id']} runs {' '.join(key)}, which stands in the known issues")
     ids = [row["id"] for row in rows]
     twice = sorted({name for name in ids if ids.count(name) > 1})
     if twice:
@@ -256,7 +273,7 @@ def main():
     except (OSError, ValueError) as error:
         print(f"{name}: cannot read the table: {error}")
         return 1
-    problems = table_problems(rows)
+    problems = table_problems(rows, args.block)
 
     # Selection
     units = args.units.split()
