@@ -86,7 +86,7 @@ module rbl_dba_apb_master
       default: begin
         if (i_pready === 1'b1 || waits >= MAX_WAIT) begin
           o_done_rdata <= i_prdata;
-          o_done_error <= i_pslverr === 1'b1;
+          o_done_error <= i_pslverr;
           o_done_late <= i_pready !== 1'b1 || waits != 0;
           o_done_count <= taken;
           o_psel <= 1'b0;

@@ -117,6 +117,9 @@ module rbl_dba_framer_model
       in_map = 1'b0;
       offered = 1'b0;
     end else begin
+      if ($isunknown(i_map_valid)) fail("o_map_valid unknown");
+      if (i_map_valid === 1'b1 && $isunknown({i_map_header, i_map_last, i_map_data}))
+        fail($sformatf("beat with unknown bits: header %b last %b data 0x%013h", i_map_header, i_map_last, i_map_data));
       if (offered && i_map_valid !== 1'b1) fail("valid dropped before the beat was taken");
       if (offered && (i_map_header !== offered_header || i_map_last !== offered_last || i_map_data !== offered_data))
         fail("beat changed before it was taken");

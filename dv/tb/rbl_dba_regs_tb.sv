@@ -137,7 +137,7 @@ module rbl_dba_regs_tb
     #1;
     penable = 1'b1;
     events  = access_events;
-    if (!pready) fail($sformatf("no PREADY in the first access cycle at 0x%03h", addr));
+    if (pready !== 1'b1) fail($sformatf("no PREADY in the first access cycle at 0x%03h", addr));
     rdata = prdata;
     err   = pslverr;
     @(posedge clk);
@@ -152,7 +152,7 @@ module rbl_dba_regs_tb
     logic [31:0] data;
     logic err;
     apb(1'b0, addr, '0, '0, data, err);
-    if (err) fail($sformatf("%s: slave error on read", what));
+    if (err !== 1'b0) fail($sformatf("%s: PSLVERR %b on read", what, err));
     if (data !== want) fail($sformatf("%s: read 0x%08h, expected 0x%08h", what, data, want));
   endtask
 
@@ -160,14 +160,14 @@ module rbl_dba_regs_tb
     logic [31:0] ignored;
     logic err;
     apb(1'b1, addr, data, strb, ignored, err);
-    if (err) fail($sformatf("slave error on write to 0x%03h", addr));
+    if (err !== 1'b0) fail($sformatf("PSLVERR %b on write to 0x%03h", err, addr));
   endtask
 
   task automatic write_expect_error(input int addr, input logic [31:0] data);
     logic [31:0] ignored;
     logic err;
     apb(1'b1, addr, data, 4'hF, ignored, err);
-    if (!err) fail($sformatf("no slave error on write to 0x%03h", addr));
+    if (err !== 1'b1) fail($sformatf("PSLVERR %b on write to 0x%03h, expected an error", err, addr));
   endtask
 
   function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic [31:0] data,
@@ -238,7 +238,7 @@ module rbl_dba_regs_tb
     psel = 1'b1;
     penable = 1'b1;
     repeat (3) begin
-      #1 if (pready) fail("PREADY in reset");
+      #1 if (pready !== 1'b0) fail("PREADY in reset");
       @(posedge clk);
     end
     psel = 1'b0;
@@ -344,11 +344,11 @@ module rbl_dba_regs_tb
     read_check(A_ID, 32'h4442_0100, "ID after a write");
     foreach (unmapped[k]) begin
       apb(1'b0, unmapped[k], '0, '0, data, err);
-      if (!err || data !== 0) begin
+      if (err !== 1'b1 || data !== 0) begin
         fail($sformatf("unmapped read 0x%03h: error %b data 0x%h", unmapped[k], err, data));
       end
       apb(1'b1, unmapped[k], '1, 4'hF, data, err);
-      if (!err) fail($sformatf("unmapped write 0x%03h without error", unmapped[k]));
+      if (err !== 1'b1) fail($sformatf("unmapped write 0x%03h: PSLVERR %b", unmapped[k], err));
     end
 
     // Status inputs
@@ -367,7 +367,7 @@ module rbl_dba_regs_tb
     write_ok(A_DBRU_WORDS, 2, 4'hF);
     write_ok(A_TBL_INDEX, NUM_ALLOC - 1, 4'hF);
     write_ok(A_TBL_CMD, 32'h0000_0010, 4'hF);
-    if (!sw_valid || sw_write || sw_table != TABLE_STATE || sw_index != SNAP_ADDR_W'(NUM_ALLOC - 1))
+    if (sw_valid !== 1'b1 || sw_write !== 1'b0 || sw_table !== TABLE_STATE || sw_index !== SNAP_ADDR_W'(NUM_ALLOC - 1))
       fail("state read command fields");
     read_check(A_TBL_CMD, 32'h8000_0000, "TBL_CMD busy");
     write_expect_error(A_TBL_INDEX, 5);
@@ -375,7 +375,7 @@ module rbl_dba_regs_tb
     write_expect_error(A_TBL_CMD, 0);
     read_check(A_TBL_INDEX, NUM_ALLOC - 1, "TBL_INDEX after a refused write");
     finish_command({32'h4444_4444, 32'h3333_3333, 32'h2222_2222, 32'h1111_1111});
-    if (sw_valid) fail("command still valid after done");
+    if (sw_valid !== 1'b0) fail("command still valid after done");
     read_check(A_TBL_CMD, 0, "TBL_CMD after done");
     for (int w = 0; w < 4; w++) read_check(A_TBL_DATA0 + 4 * w, {8{4'(w + 1)}}, "read entry");
 
@@ -384,7 +384,7 @@ module rbl_dba_regs_tb
     write_ok(A_TBL_DATA0, 32'hC300_0005 | (32'(NUM_ONU - 1) << 16), 4'hF);
     write_ok(A_TBL_DATA0 + 4, 32'h0000_0000 | (16_381), 4'hF);
     write_ok(A_TBL_CMD, 32'h0000_0001, 4'hF);
-    if (!sw_valid || !sw_write || sw_table != TABLE_CONFIG || sw_index != 3)
+    if (sw_valid !== 1'b1 || sw_write !== 1'b1 || sw_table !== TABLE_CONFIG || sw_index !== 3)
       fail("config write fields");
     if (sw_wdata[31:0] !== (32'hC300_0005 | (32'(NUM_ONU - 1) << 16))) fail("config write data");
     finish_command('1);
@@ -419,7 +419,7 @@ module rbl_dba_regs_tb
         write_ok(A_TBL_DATA0, refusals[r].word0, 4'hF);
         write_ok(A_TBL_DATA0 + 4, refusals[r].word1, 4'hF);
         write_ok(A_TBL_CMD, refusals[r].cmd, 4'hF);
-        if (sw_valid) fail($sformatf("%s: command issued", refusals[r].what));
+        if (sw_valid !== 1'b0) fail($sformatf("%s: command issued", refusals[r].what));
         @(posedge clk);
         read_check(A_TBL_CMD, 32'h4000_0000, refusals[r].what);
         read_check(A_IRQ_STATUS, 32'h80, refusals[r].what);
@@ -430,13 +430,13 @@ module rbl_dba_regs_tb
     // The limits themselves are taken
     write_ok(A_TBL_INDEX, NUM_ALLOC * 8 - 1, 4'hF);
     write_ok(A_TBL_CMD, 32'h30, 4'hF);
-    if (!sw_valid) fail("last snapshot slot refused");
+    if (sw_valid !== 1'b1) fail("last snapshot slot refused");
     finish_command('0);
     write_ok(A_TBL_INDEX, NUM_ALLOC - 1, 4'hF);
     write_ok(A_TBL_DATA0, 32'h8500_0000 | (32'(NUM_ONU - 1) << 16), 4'hF);
     write_ok(A_TBL_DATA0 + 4, 16_381, 4'hF);
     write_ok(A_TBL_CMD, 32'h01, 4'hF);
-    if (!sw_valid) fail("config write at every limit refused");
+    if (sw_valid !== 1'b1) fail("config write at every limit refused");
     read_check(A_TBL_CMD, 32'h8000_0000, "error cleared by a taken command");
     finish_command('0);
 
@@ -455,7 +455,7 @@ module rbl_dba_regs_tb
       write_ok(A_TBL_CMD, 32'h01, 4'hF);
       repeat (5) begin
         @(posedge clk);
-        #1 if (sw_valid) fail("command issued during a build");
+        #1 if (sw_valid !== 1'b0) fail("command issued during a build");
       end
       write_ok(A_DBRU_WORDS, k == 0 ? 3 : 1, 4'hF);
       #1 build_busy = 1'b0;
@@ -480,7 +480,7 @@ module rbl_dba_regs_tb
     write_ok(A_TBL_INDEX, 0, 4'hF);
     write_ok(A_TBL_CMD, 32'h10, 4'hF);
     build_busy = 1'b1;
-    #1 if (!sw_valid) fail("command of the frame start cycle waits for the build");
+    #1 if (sw_valid !== 1'b1) fail("command of the frame start cycle waits for the build");
     finish_command('0);
     build_busy = 1'b0;
 
@@ -489,13 +489,13 @@ module rbl_dba_regs_tb
     write_ok(A_IRQ_ENABLE, 0, 4'hF);
     write_ok(A_IRQ_TEST, 32'h24, 4'hF);
     read_check(A_IRQ_STATUS, 32'h24, "IRQ_TEST");
-    if (irq) fail("interrupt without an enable");
+    if (irq !== 1'b0) fail("interrupt without an enable");
     write_ok(A_IRQ_ENABLE, 32'h04, 4'hF);
     @(posedge clk);
-    #1 if (!irq) fail("no interrupt with the cause enabled");
+    #1 if (irq !== 1'b1) fail("no interrupt with the cause enabled");
     write_ok(A_IRQ_STATUS, 32'h04, 4'hF);
     @(posedge clk);
-    #1 if (irq) fail("interrupt after the clear");
+    #1 if (irq !== 1'b0) fail("interrupt after the clear");
     access_events[CNT_SKIPPED] = 1'b1;
     write_ok(A_IRQ_STATUS, 32'h04, 4'hF);
     read_check(A_IRQ_STATUS, 32'h24, "cause raised in the cycle of its clear");
@@ -589,11 +589,11 @@ module rbl_dba_regs_tb
     paddr  = A_ID;
     @(posedge clk);
     #1 penable = 1'b1;
-    if (!pready) fail("no PREADY before the reset");
+    if (pready !== 1'b1) fail("no PREADY before the reset");
     rst_n = 1'b0;
-    #1 if (pready) fail("PREADY in the first reset cycle");
+    #1 if (pready !== 1'b0) fail("PREADY in the first reset cycle");
     @(posedge clk);
-    #1 if (pready) fail("PREADY in reset");
+    #1 if (pready !== 1'b0) fail("PREADY in reset");
     psel = 1'b0;
     penable = 1'b0;
     rst_n = 1'b1;

@@ -297,6 +297,12 @@ class rbl_dba_env;
     if (in_reset) reset_end_cycle = now;
     in_reset = 1'b0;
 
+    // ready and interrupt outputs known out of reset
+    if ($isunknown({vif.report_ready, vif.onu_ready, vif.directed_ready, vif.irq}))
+      tb_fail($sformatf("unknown output: o_report_ready %b o_onu_ready %b o_directed_ready %b o_irq %b",
+                        vif.report_ready, vif.onu_ready, vif.directed_ready, vif.irq));
+    if (vif.psel === 1'b1 && vif.penable === 1'b1 && $isunknown(vif.pready)) tb_fail("o_pready unknown in an access");
+
     // the init walk ends where the report port first becomes ready
     if (!init_seen) begin
       if (vif.report_ready === 1'b1) begin
@@ -478,6 +484,12 @@ class rbl_dba_env;
     vif.apb_request_count <= ticket;
     do @(posedge vif.clk); while (vif.apb_done_count != ticket);
     if (vif.apb_done_late) tb_fail($sformatf("APB: no PREADY in the first access cycle at 0x%03h", addr));
+    // Every register bit reads as a defined value, unmapped addresses as 0
+    if ($isunknown(vif.apb_done_error))
+      tb_fail($sformatf("APB: PSLVERR %b on %s 0x%03h", vif.apb_done_error, write ? "write to" : "read of", addr));
+    if (!write && $isunknown(vif.apb_done_rdata))
+      tb_fail($sformatf("register 0x%03h reads 0x%08h with unknown bits, model expects 0x%08h (bits 0x%08h)", addr,
+                        vif.apb_done_rdata, apb_expect_data, apb_expect_care));
     rdata = vif.apb_done_rdata;
     error = vif.apb_done_error;
     apb_busy = 1'b0;

@@ -89,6 +89,12 @@ module rbl_psm_apb_master
         protocol = $sformatf("write to 0x%03h took %0d wait states", current.addr, waits);
       else if (!current.write && waits != 1)
         protocol = $sformatf("read of 0x%03h took %0d wait states", current.addr, waits);
+      // Every register bit reads as a defined value, unmapped addresses as 0
+      else if ($isunknown(i_pslverr))
+        protocol = $sformatf("PSLVERR %b on %s 0x%03h", i_pslverr, current.write ? "write to" : "read of",
+                             current.addr);
+      else if (!current.write && $isunknown(i_prdata))
+        protocol = $sformatf("read of 0x%03h returned 0x%08h with unknown bits", current.addr, i_prdata);
       result_data[done] = i_prdata;
       result_error[done] = i_pslverr;
       result_protocol[done] = protocol;

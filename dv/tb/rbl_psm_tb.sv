@@ -610,6 +610,22 @@ module rbl_psm_tb
       if (state !== ST_ACTIVE_HELD) tb_fail($sformatf("o_state %s in reset", state.name()));
     end
 
+    // Outputs known from the second edge of the first main reset on, and
+    // each field with its valid
+    if (seen_reset) begin
+      if ($isunknown({olt_ready, req_valid, grant_ready, miss_valid, irq, pwr_req, state, pred_valid,
+                      pred_frame_start}))
+        tb_fail({$sformatf("unknown output: o_olt_ready %b o_req_valid %b o_grant_ready %b o_miss_valid %b o_irq %b",
+                           olt_ready, req_valid, grant_ready, miss_valid, irq),
+                 $sformatf(" o_pwr_req %b o_state %b o_pred_valid %b o_pred_frame_start %b", pwr_req, state, pred_valid,
+                           pred_frame_start)});
+      if (req_valid === 1'b1 && $isunknown(req_type)) tb_fail($sformatf("o_req_type %b with o_req_valid", req_type));
+      if (miss_valid === 1'b1 && $isunknown({miss_tag, miss_reason}))
+        tb_fail($sformatf("o_miss_tag %h o_miss_reason %b with o_miss_valid", miss_tag, miss_reason));
+      if (pred_valid === 1'b1 && $isunknown(pred_sfc)) tb_fail($sformatf("o_pred_sfc %h with o_pred_valid", pred_sfc));
+      if (psel && penable && $isunknown(pready)) tb_fail("o_pready unknown in an access");
+    end
+
     // port-side copies, updated with what was sampled at this edge
     if (olt_valid && olt_ready === 1'b1) begin
       if (olt_event == OLT_ALLOW_ON) allow_port = olt_mask;
@@ -739,7 +755,9 @@ module rbl_psm_tb
       bit error;
       string protocol;
       u_apb.access(1'b0, addr, 32'h0, 4'h0, data, error, protocol);
-      if (protocol != "") tb_fail({"APB: ", protocol});
+      if (protocol != "")
+        tb_fail($sformatf("APB: %s, model expects 0x%08h (known bits 0x%08h)", protocol,
+                          rbl_psm_model_expected(model, int'(addr)), rbl_psm_model_expected_care(model, int'(addr))));
       if (error !== !rbl_psm_model_mapped(model, int'(addr)))
         tb_fail($sformatf("APB: PSLVERR %0b on read of 0x%03h", error, addr));
       if (!rbl_psm_model_read_check(model, int'(addr), int'(data)))
