@@ -26,12 +26,13 @@ Item                        Content
                             and table access, port monitor, final checks)
                             and the tests, one task each
 APB master                  One access at a time, with a check that every
-                            access completes in its first access cycle
+                            access completes in its first access cycle and
+                            that PSLVERR and read data hold no unknown bit
 Framer model                Reads maps with random backpressure (ready
                             probability in parts per million), can stop, and
                             can stop after a given number of beats; checks
-                            the shape of each map and hands every beat to the
-                            model
+                            the shape of each map, fails on an unknown bit in
+                            a beat and hands every beat to the model
 Upstream model              One queue per entry that grows once a frame by
                             its offered load and drains by the payload of
                             each map read out whole. Every record with the

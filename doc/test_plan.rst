@@ -37,7 +37,9 @@ settable error while the receiver is off.
 
 Every top-level test is compared with the model on every cycle from power-up
 to its end. No run of the lists turns it off (``+NOMODEL`` is a debugging
-switch). The testbench reports each
+switch). An unknown bit in read data or PSLVERR, or on a control output after
+the first main reset, fails the test, and so does one in a field while its
+valid is high. The testbench reports each
 sleep-clock edge with the sleep reset it samples, and the model derives the
 timebase fault from these edges by the watchdog and reset rules of the
 specification, so a stopped oscillator or a sleep reset needs no help from
