@@ -116,7 +116,7 @@ otherwise.
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 33,047 cells, 7,704 registers, area 4,350.9 µm²; met with 161.3 ps to spare by the synthesis tool's layout estimate, −5.8 ps worst and −7.1 ps total negative slack before repair | `make synth` |
 | Layout of the default build, ASAP7, slow (WC) and fast (BC) corners | main clock setup 249.0 ps (WC) and 536.8 ps (BC), hold 53.8 ps (WC) and 3.8 ps (BC); sleep clock met at both; total negative slack 0; no endpoint within a tenth of the period; 0 unrouted nets, 0 router DRC violations; 44,487 cells, 5,750.0 µm² | `make pnr` |
 | Routed netlist equal to the RTL | equivalent | `make equiv` |
-| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 25 killed, 4 proved equivalent (d1m11, d1m15, d1m20, d1m21), 1 waived with its reason (d1m26, visible only to a master that breaks the APB protocol) | `make mutants` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 26 killed, 3 proved equivalent by eqy (d1m11, d1m20, d1m21), 1 waived with its reason (d1m26, visible only to a master that breaks the APB protocol); every proof reruns in each run | `make mutants` |
 | Netlists from an unknown state | every control output known after reset over 160,000 cycles, and `ctl_doze_cycle` passes, on the synthesized and the routed netlist | `make gatesim` |
 
 The top-level sleep tests run the middle of each long receiver-off interval on
@@ -249,7 +249,7 @@ in the team simulator unless the table says otherwise.
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
-| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset (a1m20) | `make mutants` |
+| Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset by eqy (a1m20) | `make mutants` |
 | Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,135 cells, 11,176 registers, 15,230.7 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 207.5 ps to spare by the synthesis tool's layout estimate, −14.7 ps worst and −14.7 ps total before repair, from the pass unit's registered config word to its weight-times-share product | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
