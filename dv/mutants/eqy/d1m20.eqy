@@ -8,8 +8,9 @@
 # net enters a partition as a free input, the sequencer state, the strobe take,
 # the reload request and the reload-mode flag are grouped with the two
 # registers that read the count (the lock flag and the re-initialization
-# event). That partition carries both counts from reset, and the others read
-# the sequencer as matched nets. The bits of each net are proved together to
+# event). That partition carries both counts, and the others read the
+# sequencer as matched nets. The unit's reset net is matched too, so the
+# partitions take it as a free input and the proof holds for any reset sequence. The bits of each net are proved together to
 # keep the number of partitions small. The unit has the sizes of the default
 # build.
 
