@@ -10,9 +10,9 @@
 # registers that read the count (the lock flag and the re-initialization
 # event). That partition carries both counts, and the others read the
 # sequencer as matched nets. The unit's reset net is matched too, so the
-# partitions take it as a free input and the proof holds for any reset sequence. The bits of each net are proved together to
-# keep the number of partitions small. The unit has the sizes of the default
-# build.
+# partitions take it as a free input and the proof holds for any reset
+# sequence. The bits of each net are proved together to keep the number of
+# partitions small. The unit has the sizes of the default build.
 
 [gold]
 read_slang -D SYNTHESIS gold/rbl_psm_pkg.sv gold/rbl_psm_serial_mult.sv gold/rbl_psm_serial_div.sv gold/rbl_psm_estimator.sv dv/mutants/eqy/rbl_psm_estimator_from_reset.sv
