@@ -258,10 +258,13 @@ last linked entry, their count ``N`` and the first one at or after the
 class's start point, so the first round reads only the entries of its class.
 
 Each class has a start point, an entry number kept from map to map. Reset sets
-it to 0. When a class begins its first share round, its start point becomes
-the entry after the one that round visits first (0 after entry
-``NUM_ALLOC - 1``), so the first round of the next map begins one eligible
-entry further on. A class that takes no pass keeps its start point.
+it to 0. When the class's first share round refuses an entry for want of a
+free record, the start point becomes the first entry that round refused, so
+the next map's first round begins with the entries that this map left without
+a record. When the round refuses none, the start point becomes the entry after
+the one the round visits first (0 after entry ``NUM_ALLOC - 1``), so the first
+round of the next map begins one eligible entry further on. A class that takes
+no pass keeps its start point.
 
 For a class with weight sum ``W``:
 
@@ -309,8 +312,11 @@ visit and only when ``g`` would be above 0) and a fixed cost of at most
 the demand are updated as in pass 1, and a new record is counted. An entry
 that drops out of the list stays out for the rest of the map, because its
 demand, ``MC`` and room only shrink, and the fill pass would grant it nothing.
-An entry refused for want of a record or of capacity for its burst overhead
-stays listed, and it fills no record.
+An entry refused for want of a free record, or because its fixed cost is
+above ``free``, is not appended to the list and its weight is not added to
+``W'``. Neither refusal can lift later in the map, because the record count
+only grows and ``free`` only shrinks, so the later rounds divide the capacity
+among the entries that can still take it.
 
 In a share round each entry's remainder is updated at every visit, also when
 the grant is 0 or refused. It becomes ``q mod 2^16``, except when
@@ -331,6 +337,24 @@ map, and the carried remainder gives back up to a word of what a cut entry
 was owed. An entry whose share comes to less than a word still wants one word
 in the first round, so in a class where a weight's share is below a word a map
 the low weights take more than their proportion.
+
+When more entries of a class can take words than records are left, the
+first round makes records in visit order until they run out and refuses the
+rest. The refused entries take no part in the later rounds, so those rounds
+divide what the refused entries would have taken among the entries with a
+record, and the next map's first round begins with the refused entries. The
+records therefore go round the class, and every entry has a record in nearly
+the same number of maps. For example, with 64 saturated entries of one class
+and 56 records left, every map refuses 8 entries, the next map begins with
+those 8, and over 8 maps every entry is refused exactly once.
+
+A refused entry gets nothing in that map, and nothing carries what it was owed
+into later maps. Its words over many maps therefore follow its weight only
+while the weight of the refused entries is about the same in every map. With
+one weight-255 entry and 63 weight-1 entries, none of them capped, and 56
+records left, the weight-255 entry is refused in one map of eight and takes
+255/310 of the capacity in each of the other seven, so it ends about 10 %
+below its proportion and the weight-1 entries end above theirs.
 
 For example, take twelve weight-1 entries of one class on their own ONUs,
 with a 64-word overhead each and ``FRAME_WORDS`` 789, so ``free - reserve`` is
@@ -476,7 +500,8 @@ Targets
   plus its fixed words. A non-reporting entry is bounded by its credits
   only.
 - Under saturation each surplus class divides the capacity it receives in
-  proportion to weight within 5 % over 256 maps. In a class that receives
+  proportion to weight within 5 % over 256 maps among its entries whose share
+  is at least a word a map. In a class that receives
   capacity, no entry with demand, credit and a nonzero weight goes a map
   without surplus, provided the capacity covers one word for each such entry
   and the burst cost (overhead and PLOAMu words) of each of their ONUs that
