@@ -502,12 +502,19 @@ module rbl_dba_pass
   logic           [   COST_W-1:0] d2_onu_cost;
   logic                           d2_onu_had_record;
   logic                           d2_append;
+  logic                           refused;
   logic                           can_take;
+
+  // A share round refuses a new record for want of a free record or for a
+  // fixed cost above free. Neither can lift later in the map, so a refused
+  // entry leaves the list and its weight leaves W'.
+  assign refused = cut || !d1_fits;
 
   // After a share round grant the entry can still take words when it got
   // less than its capped want, or when the full want leaves demand, credit
   // and room
-  assign can_take = d1_eligible && (((!made || short) && d1_target != '0) || d1_takes_more);
+  assign can_take = d1_eligible && !refused
+      && (((!made || short) && d1_target != '0) || d1_takes_more);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1029,6 +1036,10 @@ module rbl_dba_pass
   a_list_behind_reads :
   assert property (list_append && list_pass_r && phase_r == PHASE_SHARE
       |-> list_count_r < (ALLOC_W + 1)'(issue_count_r));
+
+  // An entry refused a record, or its fixed cost, leaves the list
+  a_refused_unlisted :
+  assert property (d1_valid && !d1_pass1 && (cut || !d1_fits) |=> !d2_append);
 
   a_fill_on_list :
   assert property (phase_r == PHASE_FILL |-> list_pass_r && round_r >= THIRD_ROUND);
