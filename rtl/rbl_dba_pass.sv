@@ -645,6 +645,17 @@ module rbl_dba_pass
   // Eligible entries of each class in table order, for the first share round
 
   logic chain_linked;
+  logic first_cut_r;
+
+  // A record cut of the first round goes to the start point a cycle later,
+  // with the entry in d2_index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_cut_r <= 1'b0;
+    end else begin
+      first_cut_r <= d1_valid && d1_first && cut;
+    end
+  end
 
   rbl_dba_pass_chain #(
       .NUM_ALLOC(NUM_ALLOC)
@@ -658,6 +669,8 @@ module rbl_dba_pass
       .i_load      (phase_r == PHASE_CLASS),
       .i_class     (class_r),
       .i_step      (issue && chain_pass_r),
+      .i_cut       (first_cut_r),
+      .i_cut_index (d2_index),
       .o_entry     (chain_entry),
       .o_last_count(chain_last),
       .o_linked    (chain_linked)
@@ -1058,6 +1071,11 @@ module rbl_dba_pass
   // entry a surplus pass visits is eligible
   a_chain_weight :
   assert property (phase_r == PHASE_CLASS |-> chain_linked == class_taken);
+
+  // Only a record cut of the first round reaches the start point
+  a_cut_first_round :
+  assert property (first_cut_r |-> round_r == '0
+      && (phase_r == PHASE_SHARE || phase_r == PHASE_SHARE_DRAIN));
 
   a_surplus_eligible :
   assert property (d1_valid && !d1_pass1 |-> d1_eligible);

@@ -4,8 +4,9 @@
 // class's tail in a link RAM, so every chain is in table order. When a class
 // begins we take its first entry at or after the class's start point, then
 // follow one link per issue, wrapping from the tail to the head. The start
-// point then moves to the entry after the first one and is kept across builds,
-// so the next map's first round begins one eligible entry further on.
+// point is kept across builds. It moves to the first entry that the round
+// refuses for want of a free record, so the next map begins with the entries
+// left without one, and to the entry after the first one when none is refused.
 module rbl_dba_pass_chain
   import rbl_dba_pkg::*;
 #(
@@ -24,6 +25,8 @@ module rbl_dba_pass_chain
     input  logic                           i_load,
     input  logic [$clog2(NUM_CLASSES)-1:0] i_class,
     input  logic                           i_step,
+    input  logic                           i_cut,
+    input  logic [  $clog2(NUM_ALLOC)-1:0] i_cut_index,
     output logic [  $clog2(NUM_ALLOC)-1:0] o_entry,
     output logic [  $clog2(NUM_ALLOC)-1:0] o_last_count,
     output logic                           o_linked
@@ -138,14 +141,27 @@ module rbl_dba_pass_chain
   // ------------------------------------------------------------------------
   // Start points, kept across builds
 
-  // A class with an empty chain takes no round and keeps its point
+  logic cut_taken_r;
+
+  // A class with an empty chain takes no round and keeps its point. The
+  // first cut of the round overrides the point set at the load, and later
+  // cuts leave it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_point_r <= '0;
-    end else if (i_load && o_linked) begin
+      cut_taken_r   <= 1'b0;
+    end else if (i_load) begin
+      cut_taken_r <= 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (i_class == CLASS_W'(c) && o_linked) begin
+          start_point_r[c] <= next_point;
+        end
+      end
+    end else if (i_cut && !cut_taken_r) begin
+      cut_taken_r <= 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_class == CLASS_W'(c)) begin
-          start_point_r[c] <= next_point;
+          start_point_r[c] <= i_cut_index;
         end
       end
     end
@@ -212,16 +228,28 @@ module rbl_dba_pass_chain
   logic                   load_found;
   logic [    ALLOC_W-1:0] load_point;
   logic [NUM_CLASSES-1:0] point_load;
+  logic [NUM_CLASSES-1:0] point_cut;
+  logic                   cut_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_load) begin
+      cut_seen_r <= 1'b0;
+    end else if (i_cut) begin
+      cut_seen_r <= 1'b1;
+    end
+  end
 
   always_comb begin
     load_found = 1'b0;
     load_point = '0;
     point_load = '0;
+    point_cut  = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_class == CLASS_W'(c)) begin
         load_found    = found_r[c];
         load_point    = start_point_r[c];
         point_load[c] = i_load && o_linked;
+        point_cut[c]  = i_cut && !cut_seen_r;
       end
     end
   end
@@ -242,19 +270,27 @@ module rbl_dba_pass_chain
   assert property (i_load && o_linked && !load_found |-> tail_sel < load_point
       && first_entry == head_sel);
 
-  // Only the load of a linked class moves its start point, to the entry after
-  // the one the round issues first
+  // The load of a linked class moves its start point to the entry after the
+  // one the round issues first, the first cut after the load moves it to the
+  // cut entry, and nothing else moves it
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_point
     a_point_moves :
     assert property (point_load[c] |=> start_point_r[c] == entry_r + 1'b1);
 
+    a_point_cut :
+    assert property (point_cut[c] |=> start_point_r[c] == $past(i_cut_index));
+
     a_point_holds :
-    assert property (!point_load[c] |=> $stable(start_point_r[c]));
+    assert property (!point_load[c] && !point_cut[c] |=> $stable(start_point_r[c]));
   end
 
-  // A class begins only between passes, never while a link is taken
+  // A class begins only between passes, never while a link or a cut is taken
   a_load_idle :
-  assert property (i_load |-> !step_r && !i_step && !link_r);
+  assert property (i_load |-> !step_r && !i_step && !link_r && !i_cut);
+
+  // A cut comes from the round of the selected class, which has a chain
+  a_cut_in_class :
+  assert property (i_cut |-> $stable(i_class) && o_linked && !link_r);
 `endif
 
 endmodule
