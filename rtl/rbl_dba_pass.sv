@@ -408,6 +408,7 @@ module rbl_dba_pass
   logic [ FREE_W-1:0] free_left;
   logic               needs_record;
   logic               new_record;
+  logic               no_record;
   logic               cut;
   logic               made;
   logic               caps_entry;
@@ -423,8 +424,9 @@ module rbl_dba_pass
   assign free_left = !short ? rest : d1_first ? d1_hold_left : '0;
   assign needs_record = d1_wanted || (d1_target != '0 && d1_avail != '0);
   assign new_record = !d1_entry_has_record;
-  assign cut = needs_record && new_record && d1_full;
-  assign made = needs_record && d1_fits && !(new_record && d1_full);
+  assign no_record = new_record && d1_full;
+  assign cut = needs_record && no_record;
+  assign made = needs_record && d1_fits && !no_record;
   assign fixed_grant = (FREE_W'(d1_fixed_limit) < d1_avail) ? d1_fixed_limit :
       d1_avail[GRANT_W-1:0];
 
@@ -505,10 +507,11 @@ module rbl_dba_pass
   logic                           refused;
   logic                           can_take;
 
-  // A share round refuses a new record for want of a free record or for a
-  // fixed cost above free. Neither can lift later in the map, so a refused
-  // entry leaves the list and its weight leaves W'.
-  assign refused = cut || !d1_fits;
+  // A share round refuses an entry that needs a new record when none is free,
+  // whatever its grant would have been, and one whose fixed cost is above
+  // free. Neither refusal can lift later in the map, so a refused entry leaves
+  // the list and its weight leaves W'.
+  assign refused = no_record || !d1_fits;
 
   // After a share round grant the entry can still take words when it got
   // less than its capped want, or when the full want leaves demand, credit
@@ -645,35 +648,35 @@ module rbl_dba_pass
   // Eligible entries of each class in table order, for the first share round
 
   logic chain_linked;
-  logic first_cut_r;
+  logic first_refused_r;
 
-  // A record cut of the first round goes to the start point a cycle later,
-  // with the entry in d2_index
+  // A refusal of the first round for want of a free record goes to the start
+  // point a cycle later, with the entry in d2_index
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_cut_r <= 1'b0;
+      first_refused_r <= 1'b0;
     end else begin
-      first_cut_r <= d1_valid && d1_first && cut;
+      first_refused_r <= d1_valid && d1_first && no_record;
     end
   end
 
   rbl_dba_pass_chain #(
       .NUM_ALLOC(NUM_ALLOC)
   ) u_chain (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_build_start),
-      .i_link      (tally_valid && tally_eligible),
-      .i_link_class(tally_class),
-      .i_link_index(tally_index),
-      .i_load      (phase_r == PHASE_CLASS),
-      .i_class     (class_r),
-      .i_step      (issue && chain_pass_r),
-      .i_cut       (first_cut_r),
-      .i_cut_index (d2_index),
-      .o_entry     (chain_entry),
-      .o_last_count(chain_last),
-      .o_linked    (chain_linked)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_build_start),
+      .i_link         (tally_valid && tally_eligible),
+      .i_link_class   (tally_class),
+      .i_link_index   (tally_index),
+      .i_load         (phase_r == PHASE_CLASS),
+      .i_class        (class_r),
+      .i_step         (issue && chain_pass_r),
+      .i_refused      (first_refused_r),
+      .i_refused_index(d2_index),
+      .o_entry        (chain_entry),
+      .o_last_count   (chain_last),
+      .o_linked       (chain_linked)
   );
 
   // ------------------------------------------------------------------------
@@ -1052,7 +1055,7 @@ module rbl_dba_pass
 
   // An entry refused a record, or its fixed cost, leaves the list
   a_refused_unlisted :
-  assert property (d1_valid && !d1_pass1 && (cut || !d1_fits) |=> !d2_append);
+  assert property (d1_valid && !d1_pass1 && (no_record || !d1_fits) |=> !d2_append);
 
   a_fill_on_list :
   assert property (phase_r == PHASE_FILL |-> list_pass_r && round_r >= THIRD_ROUND);
@@ -1072,9 +1075,9 @@ module rbl_dba_pass
   a_chain_weight :
   assert property (phase_r == PHASE_CLASS |-> chain_linked == class_taken);
 
-  // Only a record cut of the first round reaches the start point
-  a_cut_first_round :
-  assert property (first_cut_r |-> round_r == '0
+  // Only a refusal of the first round reaches the start point
+  a_refused_first_round :
+  assert property (first_refused_r |-> round_r == '0
       && (phase_r == PHASE_SHARE || phase_r == PHASE_SHARE_DRAIN));
 
   a_surplus_eligible :

@@ -25,8 +25,8 @@ module rbl_dba_pass_chain
     input  logic                           i_load,
     input  logic [$clog2(NUM_CLASSES)-1:0] i_class,
     input  logic                           i_step,
-    input  logic                           i_cut,
-    input  logic [  $clog2(NUM_ALLOC)-1:0] i_cut_index,
+    input  logic                           i_refused,
+    input  logic [  $clog2(NUM_ALLOC)-1:0] i_refused_index,
     output logic [  $clog2(NUM_ALLOC)-1:0] o_entry,
     output logic [  $clog2(NUM_ALLOC)-1:0] o_last_count,
     output logic                           o_linked
@@ -141,27 +141,27 @@ module rbl_dba_pass_chain
   // ------------------------------------------------------------------------
   // Start points, kept across builds
 
-  logic cut_taken_r;
+  logic refusal_taken_r;
 
   // A class with an empty chain takes no round and keeps its point. The
-  // first cut of the round overrides the point set at the load, and later
-  // cuts leave it.
+  // first refusal of the round overrides the point set at the load, and later
+  // ones leave it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_point_r <= '0;
-      cut_taken_r   <= 1'b0;
+      start_point_r   <= '0;
+      refusal_taken_r <= 1'b0;
     end else if (i_load) begin
-      cut_taken_r <= 1'b0;
+      refusal_taken_r <= 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_class == CLASS_W'(c) && o_linked) begin
           start_point_r[c] <= next_point;
         end
       end
-    end else if (i_cut && !cut_taken_r) begin
-      cut_taken_r <= 1'b1;
+    end else if (i_refused && !refusal_taken_r) begin
+      refusal_taken_r <= 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_class == CLASS_W'(c)) begin
-          start_point_r[c] <= i_cut_index;
+          start_point_r[c] <= i_refused_index;
         end
       end
     end
@@ -228,14 +228,14 @@ module rbl_dba_pass_chain
   logic                   load_found;
   logic [    ALLOC_W-1:0] load_point;
   logic [NUM_CLASSES-1:0] point_load;
-  logic [NUM_CLASSES-1:0] point_cut;
-  logic                   cut_seen_r;
+  logic [NUM_CLASSES-1:0] point_refused;
+  logic                   refusal_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_load) begin
-      cut_seen_r <= 1'b0;
-    end else if (i_cut) begin
-      cut_seen_r <= 1'b1;
+      refusal_seen_r <= 1'b0;
+    end else if (i_refused) begin
+      refusal_seen_r <= 1'b1;
     end
   end
 
@@ -243,13 +243,13 @@ module rbl_dba_pass_chain
     load_found = 1'b0;
     load_point = '0;
     point_load = '0;
-    point_cut  = '0;
+    point_refused = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_class == CLASS_W'(c)) begin
         load_found    = found_r[c];
         load_point    = start_point_r[c];
         point_load[c] = i_load && o_linked;
-        point_cut[c]  = i_cut && !cut_seen_r;
+        point_refused[c] = i_refused && !refusal_seen_r;
       end
     end
   end
@@ -271,26 +271,27 @@ module rbl_dba_pass_chain
       && first_entry == head_sel);
 
   // The load of a linked class moves its start point to the entry after the
-  // one the round issues first, the first cut after the load moves it to the
-  // cut entry, and nothing else moves it
+  // one the round issues first, the first refusal after the load moves it to
+  // the refused entry, and nothing else moves it
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_point
     a_point_moves :
     assert property (point_load[c] |=> start_point_r[c] == entry_r + 1'b1);
 
-    a_point_cut :
-    assert property (point_cut[c] |=> start_point_r[c] == $past(i_cut_index));
+    a_point_refused :
+    assert property (point_refused[c] |=> start_point_r[c] == $past(i_refused_index));
 
     a_point_holds :
-    assert property (!point_load[c] && !point_cut[c] |=> $stable(start_point_r[c]));
+    assert property (!point_load[c] && !point_refused[c] |=> $stable(start_point_r[c]));
   end
 
-  // A class begins only between passes, never while a link or a cut is taken
+  // A class begins only between passes, never while a link or a refusal is
+  // taken
   a_load_idle :
-  assert property (i_load |-> !step_r && !i_step && !link_r && !i_cut);
+  assert property (i_load |-> !step_r && !i_step && !link_r && !i_refused);
 
-  // A cut comes from the round of the selected class, which has a chain
-  a_cut_in_class :
-  assert property (i_cut |-> $stable(i_class) && o_linked && !link_r);
+  // A refusal comes from the round of the selected class, which has a chain
+  a_refused_in_class :
+  assert property (i_refused |-> $stable(i_class) && o_linked && !link_r);
 `endif
 
 endmodule
