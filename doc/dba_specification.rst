@@ -312,9 +312,9 @@ visit and only when ``g`` would be above 0) and a fixed cost of at most
 the demand are updated as in pass 1, and a new record is counted. An entry
 that drops out of the list stays out for the rest of the map, because its
 demand, ``MC`` and room only shrink, and the fill pass would grant it nothing.
-An entry refused for want of a free record, or because its fixed cost is
-above ``free``, is not appended to the list and its weight is not added to
-``W'``. Neither refusal can lift later in the map, because the record count
+An entry refused for want of a free record (it needs a new record and none is
+free, whatever its grant would have been), or because its fixed cost is above
+``free``, is not appended to the list and its weight is not added to ``W'``. Neither refusal can lift later in the map, because the record count
 only grows and ``free`` only shrinks, so the later rounds divide the capacity
 among the entries that can still take it.
 
@@ -352,9 +352,12 @@ A refused entry gets nothing in that map, and nothing carries what it was owed
 into later maps. Its words over many maps therefore follow its weight only
 while the weight of the refused entries is about the same in every map. With
 one weight-255 entry and 63 weight-1 entries, none of them capped, and 56
-records left, the weight-255 entry is refused in one map of eight and takes
-255/310 of the capacity in each of the other seven, so it ends about 10 %
-below its proportion and the weight-1 entries end above theirs.
+records left, the refusals fall in fixed groups of eight entries. The
+weight-255 entry is refused in one map of eight and takes 255/310 of the
+capacity in each of the other seven, so it ends about 10 % below its
+proportion, and so do the seven weight-1 entries refused with it. The other
+56 weight-1 entries also share the map in which the weight-255 entry is
+refused, and end about 48 % above theirs.
 
 For example, take twelve weight-1 entries of one class on their own ONUs,
 with a 64-word overhead each and ``FRAME_WORDS`` 789, so ``free - reserve`` is
