@@ -223,7 +223,7 @@ its state is left as it is. For an active entry ``e`` of ONU ``u``:
 
 A record of an entry keeps the DBRu flag of step 3 for the whole map. Pass 1
 also forms, for each surplus class, the sum of the weights of its eligible
-entries. An entry is eligible for surplus when it is active, its ONU is not in
+entries and the number of its eligible entries without a record. An entry is eligible for surplus when it is active, its ONU is not in
 low power, its class is not ``CLASS_NONE``, its weight is not 0, and after
 pass 1 both its remaining demand and ``MC`` are above 0.
 
@@ -254,17 +254,24 @@ entries in visit order and the sum ``W'`` of their weights. The list is held
 in a RAM of the pass unit with its own read and write ports, so it takes no
 table slot. Pass 1 also links the eligible entries of each class in table
 order in a second RAM of the pass unit, and keeps for each class its first and
-last linked entry, their count ``N`` and the first one at or after the
-class's start point, so the first round reads only the entries of its class.
+last linked entry, their count ``N`` and the first one at or after each of
+the class's two start points, so the first round reads only the entries of
+its class.
 
-Each class has a start point, an entry number kept from map to map. Reset sets
-it to 0. When the class's first share round refuses an entry for want of a
-free record, the start point becomes the first entry that round refused, so
-the next map's first round begins with the entries that this map left without
-a record. When the round refuses none, the start point becomes the entry after
-the one the round visits first (0 after entry ``NUM_ALLOC - 1``), so the first
-round of the next map begins one eligible entry further on. A class that takes
-no pass keeps its start point.
+Each class has two start points, the hold point and the record point, entry
+numbers kept from map to map. Reset sets both to 0. When the class begins, its
+first share round starts from the record point if fewer records are free than
+the class has eligible entries without a record, and from the hold point
+otherwise. After the round, the point it started from moves and the other
+keeps its value. The point becomes the first entry that the round refused for
+want of a free record, or, when the round refused none, the entry after the
+one the round visited first (0 after entry ``NUM_ALLOC - 1``). A class that
+takes no pass keeps both points.
+
+With a record for every entry, the first round therefore begins one eligible
+entry further on in each map. Near the record limit the next such map begins
+with the entries that the last one left without a record, also when maps with
+enough records come in between.
 
 For a class with weight sum ``W``:
 
@@ -272,8 +279,8 @@ For a class with weight sum ``W``:
    ``share = floor(max(free - reserve, 0) * 2^16 / W)`` with ``free`` and the
    class's reserve taken when the class begins.
 2. First share round. The eligible entries of the class are visited in table
-   order, starting at the first one at or after the class's start point (at
-   the first of the class when there is none) and wrapping round. Each one
+   order, starting at the first one at or after the start point chosen above
+   (at the first of the class when there is none) and wrapping round. Each one
    computes ``q = weight * share + rem`` and wants ``max(floor(q / 2^16), 1)``
    words. The round holds back, at each entry, the class's reserve as it then
    stands and one word for each entry that the round visits after this one:
@@ -331,7 +338,7 @@ The hold keeps the entries visited first, whose wants the carried remainders
 can raise above their share, from spending the burst cost or the word of an
 entry that the round visits later. When ``free - reserve`` at the start of
 the first round is at least ``N``, every entry of the class that has room and
-a free record is granted at least one word in that round. The start point
+a free record is granted at least one word in that round. The hold point
 moves the entry visited last, whose grant the hold cuts first, from map to
 map, and the carried remainder gives back up to a word of what a cut entry
 was owed. An entry whose share comes to less than a word still wants one word
@@ -342,7 +349,8 @@ When more entries of a class can take words than records are left, the
 first round makes records in visit order until they run out and refuses the
 rest. The refused entries take no part in the later rounds, so those rounds
 divide what the refused entries would have taken among the entries with a
-record, and the next map's first round begins with the refused entries. The
+record, and the next map near the record limit begins with the refused
+entries. The
 records therefore go round the class, and every entry has a record in nearly
 the same number of maps. For example, with 64 saturated entries of one class
 and 56 records left, every map refuses 8 entries, the next map begins with
