@@ -647,8 +647,15 @@ module rbl_dba_pass
   // ------------------------------------------------------------------------
   // Eligible entries of each class in table order, for the first share round
 
-  logic chain_linked;
-  logic first_refused_r;
+  logic               chain_linked;
+  logic               first_refused_r;
+  logic               link_open;
+  logic [COUNT_W-1:0] records_free;
+
+  // A linked entry is written back in the same cycle, so the written state
+  // tells whether pass 1 gave it a record
+  assign link_open = !o_state_wr_data.has_record;
+  assign records_free = RECORD_LIMIT - records_r;
 
   // A refusal of the first round for want of a free record goes to the start
   // point a cycle later, with the entry in d2_index
@@ -669,6 +676,8 @@ module rbl_dba_pass
       .i_link         (tally_valid && tally_eligible),
       .i_link_class   (tally_class),
       .i_link_index   (tally_index),
+      .i_link_open    (link_open),
+      .i_records_free (records_free),
       .i_load         (phase_r == PHASE_CLASS),
       .i_class        (class_r),
       .i_step         (issue && chain_pass_r),
@@ -1074,6 +1083,10 @@ module rbl_dba_pass
   // entry a surplus pass visits is eligible
   a_chain_weight :
   assert property (phase_r == PHASE_CLASS |-> chain_linked == class_taken);
+
+  a_link_written :
+  assert property (tally_valid && tally_eligible |-> o_state_wr_en
+      && o_state_wr_addr == tally_index);
 
   // Only a refusal of the first round reaches the start point
   a_refused_first_round :

@@ -1,12 +1,14 @@
 // Per-class chains of the entries that pass 1 finds eligible for surplus, so
 // that the first share round of a class reads only its own entries. Pass 1
 // tallies the entries in table order and we link each eligible one behind its
-// class's tail in a link RAM, so every chain is in table order. When a class
-// begins we take its first entry at or after the class's start point, then
-// follow one link per issue, wrapping from the tail to the head. The start
-// point is kept across builds. It moves to the first entry that the round
-// refuses for want of a free record, so the next map begins with the entries
-// left without one, and to the entry after the first one when none is refused.
+// class's tail in a link RAM, so every chain is in table order. Each class
+// keeps two start points across builds, the hold point and the record point.
+// When a class begins we pick the record point if fewer records are free than
+// the class has linked entries without a record, take the first entry at or
+// after the picked point, then follow one link per issue, wrapping from the
+// tail to the head. Only the picked point moves: to the first entry that the
+// round refuses for want of a free record, or to the entry after the first
+// one when none is refused.
 module rbl_dba_pass_chain
   import rbl_dba_pkg::*;
 #(
@@ -20,6 +22,10 @@ module rbl_dba_pass_chain
     input logic                                   i_link,
     input surplus_class_e                         i_link_class,
     input logic           [$clog2(NUM_ALLOC)-1:0] i_link_index,
+    input logic                                   i_link_open,
+
+    // Records left in the map
+    input logic [COUNT_W-1:0] i_records_free,
 
     // Class begin and first round issues
     input  logic                           i_load,
@@ -34,6 +40,10 @@ module rbl_dba_pass_chain
 
   localparam int ALLOC_W = $clog2(NUM_ALLOC);
   localparam int CLASS_W = $clog2(NUM_CLASSES);
+  localparam int TALLY_W = ALLOC_W + 1;
+  localparam int NEED_W = (TALLY_W > COUNT_W ? TALLY_W : COUNT_W) + 1;
+  localparam int POINT_HOLD = 0;
+  localparam int POINT_RECORD = 1;
 
   // ------------------------------------------------------------------------
   // Tally, registered
@@ -41,6 +51,7 @@ module rbl_dba_pass_chain
   logic                   link_r;
   logic [NUM_CLASSES-1:0] link_class_r;
   logic [    ALLOC_W-1:0] link_index_r;
+  logic                   link_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,22 +67,24 @@ module rbl_dba_pass_chain
         link_class_r[c] <= i_link_class == surplus_class_e'(c + 1);
       end
       link_index_r <= i_link_index;
+      link_open_r  <= i_link_open;
     end
   end
 
   // ------------------------------------------------------------------------
   // Chains, cleared at build start
 
-  // Start points, cleared by reset only
-  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] start_point_r;
+  // Hold and record points, cleared by reset only
+  logic [            1:0][NUM_CLASSES-1:0][ALLOC_W-1:0] point_r;
 
-  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] head_r;
-  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] tail_r;
-  logic [NUM_CLASSES-1:0][  ALLOC_W:0] count_r;
-  logic [NUM_CLASSES-1:0][ALLOC_W-1:0] start_entry_r;
-  logic [NUM_CLASSES-1:0]              found_r;
-  logic [    ALLOC_W-1:0]              link_tail;
-  logic                                link_behind;
+  logic [NUM_CLASSES-1:0][    ALLOC_W-1:0]              head_r;
+  logic [NUM_CLASSES-1:0][    ALLOC_W-1:0]              tail_r;
+  logic [NUM_CLASSES-1:0][    TALLY_W-1:0]              count_r;
+  logic [NUM_CLASSES-1:0][    TALLY_W-1:0]              open_r;
+  logic [            1:0][NUM_CLASSES-1:0][ALLOC_W-1:0] start_entry_r;
+  logic [            1:0][NUM_CLASSES-1:0]              found_r;
+  logic [    ALLOC_W-1:0]                               link_tail;
+  logic                                                 link_behind;
 
   // One-hot class, so the selects never leave the arrays
   always_comb begin
@@ -90,6 +103,7 @@ module rbl_dba_pass_chain
       head_r <= '0;
       tail_r <= '0;
       count_r <= '0;
+      open_r <= '0;
       start_entry_r <= '0;
       found_r <= '0;
     end else if (link_r) begin
@@ -100,11 +114,32 @@ module rbl_dba_pass_chain
           end
           tail_r[c]  <= link_index_r;
           count_r[c] <= count_r[c] + 1'b1;
-          if (!found_r[c] && link_index_r >= start_point_r[c]) begin
-            start_entry_r[c] <= link_index_r;
-            found_r[c] <= 1'b1;
+          if (link_open_r) begin
+            open_r[c] <= open_r[c] + 1'b1;
+          end
+          for (int p = 0; p < 2; p++) begin
+            if (!found_r[p][c] && link_index_r >= point_r[p][c]) begin
+              start_entry_r[p][c] <= link_index_r;
+              found_r[p][c] <= 1'b1;
+            end
           end
         end
+      end
+    end
+  end
+
+  // Classes with more entries without a record than records left. We
+  // register the compare to keep it off the load path. A class begins only
+  // once the decisions before it have drained, so the record count has
+  // settled a cycle before every load.
+  logic [NUM_CLASSES-1:0] record_short_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_short_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        record_short_r[c] <= NEED_W'(i_records_free) < NEED_W'(open_r[c]);
       end
     end
   end
@@ -112,23 +147,30 @@ module rbl_dba_pass_chain
   // ------------------------------------------------------------------------
   // Class select
 
+  logic               use_record;
   logic [ALLOC_W-1:0] first_entry;
   logic [ALLOC_W-1:0] next_point;
   logic [ALLOC_W-1:0] head_sel;
   logic [ALLOC_W-1:0] tail_sel;
-  logic [  ALLOC_W:0] count_sel;
+  logic [TALLY_W-1:0] count_sel;
 
   always_comb begin
+    use_record  = 1'b0;
     first_entry = '0;
     head_sel    = '0;
     tail_sel    = '0;
     count_sel   = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_class == CLASS_W'(c)) begin
-        first_entry = found_r[c] ? start_entry_r[c] : head_r[c];
-        head_sel    = head_r[c];
-        tail_sel    = tail_r[c];
-        count_sel   = count_r[c];
+        use_record = record_short_r[c];
+        head_sel   = head_r[c];
+        tail_sel   = tail_r[c];
+        count_sel  = count_r[c];
+        if (record_short_r[c]) begin
+          first_entry = found_r[POINT_RECORD][c] ? start_entry_r[POINT_RECORD][c] : head_r[c];
+        end else begin
+          first_entry = found_r[POINT_HOLD][c] ? start_entry_r[POINT_HOLD][c] : head_r[c];
+        end
       end
     end
   end
@@ -141,27 +183,30 @@ module rbl_dba_pass_chain
   // ------------------------------------------------------------------------
   // Start points, kept across builds
 
+  logic used_record_r;
   logic refusal_taken_r;
 
-  // A class with an empty chain takes no round and keeps its point. The
+  // A class with an empty chain takes no round and keeps its points. The
   // first refusal of the round overrides the point set at the load, and later
   // ones leave it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_point_r   <= '0;
+      point_r         <= '0;
+      used_record_r   <= 1'b0;
       refusal_taken_r <= 1'b0;
     end else if (i_load) begin
+      used_record_r   <= use_record;
       refusal_taken_r <= 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_class == CLASS_W'(c) && o_linked) begin
-          start_point_r[c] <= next_point;
+          point_r[use_record][c] <= next_point;
         end
       end
     end else if (i_refused && !refusal_taken_r) begin
       refusal_taken_r <= 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_class == CLASS_W'(c)) begin
-          start_point_r[c] <= i_refused_index;
+          point_r[used_record_r][c] <= i_refused_index;
         end
       end
     end
@@ -225,14 +270,33 @@ module rbl_dba_pass_chain
   endclocking
   default disable iff (!i_rst_n);
 
-  logic                   load_found;
-  logic [    ALLOC_W-1:0] load_point;
-  logic [NUM_CLASSES-1:0] point_load;
-  logic [NUM_CLASSES-1:0] point_refused;
-  logic                   refusal_seen_r;
+  logic                                pick_record;
+  logic                                pick_record_r;
+  logic                                load_found;
+  logic [ALLOC_W-1:0]                  load_point;
+  logic [TALLY_W-1:0]                  open_sel;
+  logic [        1:0][NUM_CLASSES-1:0] point_load;
+  logic [        1:0][NUM_CLASSES-1:0] point_refused;
+  logic                                refusal_seen_r;
+
+  always_comb begin
+    open_sel = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_class == CLASS_W'(c)) begin
+        open_sel = open_r[c];
+      end
+    end
+  end
+
+  // The point picked from the live record count, against the registered pick
+  assign pick_record = NEED_W'(i_records_free) < NEED_W'(open_sel);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_load) begin
+    if (!i_rst_n) begin
+      pick_record_r  <= 1'b0;
+      refusal_seen_r <= 1'b0;
+    end else if (i_load) begin
+      pick_record_r  <= pick_record;
       refusal_seen_r <= 1'b0;
     end else if (i_refused) begin
       refusal_seen_r <= 1'b1;
@@ -246,13 +310,16 @@ module rbl_dba_pass_chain
     point_refused = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_class == CLASS_W'(c)) begin
-        load_found    = found_r[c];
-        load_point    = start_point_r[c];
-        point_load[c] = i_load && o_linked;
-        point_refused[c] = i_refused && !refusal_seen_r;
+        load_found = found_r[pick_record][c];
+        load_point = point_r[pick_record][c];
+        point_load[pick_record][c] = i_load && o_linked;
+        point_refused[pick_record_r][c] = i_refused && !refusal_seen_r;
       end
     end
   end
+
+  a_pick_settled :
+  assert property (i_load |-> $stable(i_records_free) && use_record == pick_record);
 
   // Pass 1 tallies in table order, so a chain only grows upward
   a_chain_order :
@@ -261,8 +328,8 @@ module rbl_dba_pass_chain
   a_link_class :
   assert property (link_r |-> $onehot(link_class_r));
 
-  // The round starts at the class's start point, or wraps to the head when
-  // every linked entry lies below it
+  // The round starts at the picked point, or wraps to the head when every
+  // linked entry lies below it
   a_start_at_point :
   assert property (i_load && load_found |-> first_entry >= load_point);
 
@@ -270,18 +337,26 @@ module rbl_dba_pass_chain
   assert property (i_load && o_linked && !load_found |-> tail_sel < load_point
       && first_entry == head_sel);
 
-  // The load of a linked class moves its start point to the entry after the
+  // The load of a linked class moves the picked point to the entry after the
   // one the round issues first, the first refusal after the load moves it to
-  // the refused entry, and nothing else moves it
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_point
-    a_point_moves :
-    assert property (point_load[c] |=> start_point_r[c] == entry_r + 1'b1);
+  // the refused entry, and nothing else moves either point
+  for (genvar p = 0; p < 2; p++) begin : g_kind
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_point
+      a_point_moves :
+      assert property (point_load[p][c] |=> point_r[p][c] == entry_r + 1'b1);
 
-    a_point_refused :
-    assert property (point_refused[c] |=> start_point_r[c] == $past(i_refused_index));
+      a_point_refused :
+      assert property (point_refused[p][c] |=> point_r[p][c] == $past(i_refused_index));
 
-    a_point_holds :
-    assert property (!point_load[c] && !point_refused[c] |=> $stable(start_point_r[c]));
+      a_point_holds :
+      assert property (!point_load[p][c] && !point_refused[p][c] |=> $stable(point_r[p][c]));
+    end
+  end
+
+  // Entries without a record are a part of the chain
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_open
+    a_open_within :
+    assert property (open_r[c] <= count_r[c]);
   end
 
   // A class begins only between passes, never while a link or a refusal is
