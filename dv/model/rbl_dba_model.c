@@ -1130,7 +1130,7 @@ static uint32_t record_room(const build_t *b, const state_t *s) {
 }
 
 /* Outcome of a surplus visit */
-enum { GRANT_CAPPED = 1, GRANT_HELD = 2, GRANT_CUT = 4 };
+enum { GRANT_CAPPED = 1, GRANT_HELD = 2, GRANT_NO_RECORD = 4, GRANT_NO_BURST = 8 };
 
 /* The ONU's first record takes its burst cost out of every class's reserve */
 static void reserve_release(build_t *b, uint32_t onu, uint32_t cost) {
@@ -1147,8 +1147,9 @@ static void reserve_release(build_t *b, uint32_t onu, uint32_t cost) {
  * round and free less the fixed cost otherwise. CAPPED means words were
  * granted but fewer than wanted because demand, credit or room is below the
  * want and capacity did not hold it lower. HELD means the capacity kept the
- * grant below the rest of the minimum, and CUT that the grant found no free
- * record.
+ * grant below the rest of the minimum. NO_RECORD and NO_BURST mean the entry
+ * was refused because it needs a new record and none is free, or because its
+ * fixed cost is above free, whatever its grant would have been.
  */
 static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, uint32_t hold) {
   model_t *m = b->m;
@@ -1156,6 +1157,7 @@ static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, 
   state_t *s = &m->state[entry];
   int new_record = !s->has_record;
   int new_burst = new_record && !m->onu_has_record[c->onu];
+  int no_record = new_record && b->records >= m->map_records;
   uint32_t cost = new_record ? burst_cost(b, c->onu) : 0;
   uint32_t limit = min_u32(min_u32(s->demand, s->max_credit), record_room(b, s));
   uint32_t bound = want < limit ? (uint32_t)want : limit;
@@ -1163,8 +1165,10 @@ static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, 
   uint32_t grant;
   int outcome = 0;
 
+  if (no_record) outcome |= GRANT_NO_RECORD;
   if (cost > b->free) {
     capacity = 0;
+    outcome |= GRANT_NO_BURST;
   } else if (first_round) {
     capacity = b->free > hold ? b->free - hold : 0;
   } else {
@@ -1173,10 +1177,10 @@ static int surplus_grant(build_t *b, int entry, uint64_t want, int first_round, 
   grant = min_u32(bound, capacity);
   if (capacity < bound) outcome |= GRANT_HELD;
   if (grant == 0) return outcome;
-  if (new_record && b->records >= m->map_records) {
+  if (no_record) {
     b->events[CNT_RECORD_CUT]++;
     m->map_stat.class_record_cut[c->surplus_class]++;
-    return outcome | GRANT_CUT;
+    return outcome;
   }
 
   s->payload += grant;
@@ -1212,9 +1216,13 @@ static int share_grant(build_t *b, int entry, uint32_t share, int first_round, u
   return outcome;
 }
 
-/* Put the entry on the next round's list when it can still take words */
-static void share_keep(build_t *b, int entry, int *list, int *count, uint32_t *weight) {
+/* Put the entry on the next round's list when it can still take words. A
+   refusal stays for the rest of the map, because the record count only grows
+   and free only shrinks. */
+static void share_keep(build_t *b, int entry, int outcome, int *list, int *count,
+                       uint32_t *weight) {
   model_t *m = b->m;
+  if (outcome & (GRANT_NO_RECORD | GRANT_NO_BURST)) return;
   if (!entry_eligible(m, entry, 0) || record_room(b, &m->state[entry]) == 0) return;
   list[(*count)++] = entry;
   *weight += m->config[entry].weight;
@@ -1229,6 +1237,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   int *chain = m->class_chain;
   int chain_count = 0;
   int begin = -1;
+  int refused = -1;
   int *list = m->share_list[0];
   int count = 0;
   int capped = 0;
@@ -1253,15 +1262,20 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   }
   if (begin < 0) begin = 0;
   m->map_stat.class_first[surplus_class] = chain[begin];
-  m->start_point[surplus_class] = (chain[begin] + 1) % m->num_alloc;
 
   /* first round, holding the reserve and a word for each entry still to come */
   for (step = 0; step < chain_count; step++) {
     uint32_t hold = b->reserve[surplus_class] + (uint32_t)(chain_count - 1 - step);
+    int outcome;
     entry = chain[(begin + step) % chain_count];
-    share_grant(b, entry, share, 1, hold);
-    share_keep(b, entry, list, &count, &list_weight);
+    outcome = share_grant(b, entry, share, 1, hold);
+    if (refused < 0 && (outcome & GRANT_NO_RECORD)) refused = entry;
+    share_keep(b, entry, outcome, list, &count, &list_weight);
   }
+
+  /* The next map begins with the first entry left without a record, so the
+     records go round the class. */
+  m->start_point[surplus_class] = refused >= 0 ? refused : (chain[begin] + 1) % m->num_alloc;
 
   /* later rounds over the list, without the reserve */
   for (round = 2; b->free > 0 && count > 0; round++) {
@@ -1279,8 +1293,9 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     share = (uint32_t)(((uint64_t)b->free << 16) / list_weight);
     capped = 0;
     for (step = 0; step < count; step++) {
-      capped |= share_grant(b, list[step], share, 0, 0) & GRANT_CAPPED;
-      share_keep(b, list[step], next, &next_count, &next_weight);
+      int outcome = share_grant(b, list[step], share, 0, 0);
+      capped |= outcome & GRANT_CAPPED;
+      share_keep(b, list[step], outcome, next, &next_count, &next_weight);
     }
     list = next;
     count = next_count;
