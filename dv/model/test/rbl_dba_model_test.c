@@ -629,9 +629,9 @@ static void test_burst_reserve(void) {
   rbl_dba_model_free(m);
 
   /* 64 fixed records of ONU 0 fill the map and leave 100 words. Entry 64 of
-     ONU 1 is cut in rounds 1 to 3 and the fill pass. From round 2 on it wants
-     100 words and capacity holds it to 36, so it carries 2^16 - 1 although
-     the record count refuses it as well. */
+     ONU 1 wants the 36 words over its reserve, is cut in round 1 and leaves
+     the list, so no later round or fill pass visits it and the 100 words stay
+     idle. Capacity did not hold it, so it keeps q mod 2^16. */
   m = fresh(128, 16, 64);
   reg_write(m, ADDR_FRAME_WORDS, 64 + 64 + 100);
   rbl_dba_model_onu_event(m, 0, ONU_ENABLE, 0);
@@ -644,10 +644,14 @@ static void test_burst_reserve(void) {
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RESERVE, 1) == 64, "reserve of ONU 1");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1) == 36 << 16, "share %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_SHARE, 1));
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1) == 4, "cuts %d",
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1) == 1, "cuts %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 1));
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64) == 0xFFFF, "remainder after a cut %d",
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64) == 0, "remainder after a cut %d",
         rbl_dba_model_stat(m, RBL_DBA_STAT_REM, 64));
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 100 &&
+            rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 64) == RBL_DBA_BLOCKED_RECORDS,
+        "idle %d, blocked %d", rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0),
+        rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 64));
   count = read_map(m, records, &seq);
   CHECK(count == 64, "count %d", count);
   rbl_dba_model_free(m);
@@ -835,8 +839,8 @@ static void test_target_figures(void) {
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) == RBL_DBA_IDLE_SIZE, "idle reason");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_OVER_GRANT, 0) == 0, "credits bound it");
 
-  /* 64 fixed records fill the map, and entry 64 is cut in each of the three
-     rounds and the fill pass, because a refused entry can still take words */
+  /* 64 records fill the map, and entry 64 is cut once in round 1, because a
+     refused entry leaves the list */
   for (entry = 1; entry < 64; entry++) {
     config_write(m, entry, cfg0(entry + 1, 0, 0, 0), cfg1(1, 0, 0, 0), 0, 0);
   }
@@ -845,7 +849,7 @@ static void test_target_figures(void) {
   read_map(m, records, &seq);
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_ENTRY_BLOCKED, 64) == RBL_DBA_BLOCKED_RECORDS,
         "blocked by records");
-  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 2) == 4, "cut in every round and the fill");
+  CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_RECORD_CUT, 2) == 1, "cut once, then unlisted");
   CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0) ==
             (RBL_DBA_IDLE_SIZE | RBL_DBA_IDLE_RECORDS),
         "idle reasons %d", rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE_REASON, 0));
@@ -1248,6 +1252,110 @@ static void test_start_point(void) {
   rbl_dba_model_free(m);
 }
 
+/* Eight directed allocations leave 56 records, or 504 in the largest build,
+   for the 64 or 640 saturated entries of best effort 1, four or five to an
+   ONU, weight 1 for every sixteenth entry from entry 5 and 40 for the rest.
+   Each map refuses the entries left over once the records run out, and the
+   next map begins with the first of them, so the refusals go round the class
+   (every eighth map in the smallest build) and every entry has a record in
+   nearly the same number of maps. The refused entries leave the list, so
+   their share goes to the others by weight and each entry's words over 256
+   maps follow its weight. The totals of the smallest build were worked by
+   surplus_calc.py (scenario record_limit). */
+static void test_record_rotation(int wide) {
+  static const long totals[64] = {
+      273028, 273000, 273000, 273000, 272999, 6824, 272999, 272886,
+      272291, 272285, 272284, 272284, 272284, 272282, 272282, 272195,
+      273008, 273000, 273000, 273001, 273001, 6826, 273001, 272962,
+      272289, 272280, 272280, 272279, 272279, 272279, 272281, 272182,
+      273019, 273005, 273000, 273000, 273000, 6826, 273000, 272911,
+      272293, 272281, 272282, 272282, 272282, 272282, 272280, 272189,
+      273019, 273006, 273006, 273006, 273006, 6825, 273006, 272921,
+      272286, 272280, 272280, 272280, 272280, 272280, 272280, 272180};
+  int num_alloc = wide ? 1024 : 64;
+  int entries = wide ? 640 : 64;
+  int per_onu = wide ? 5 : 4;
+  int table_records = wide ? 512 : 64;
+  void *m = fresh(num_alloc, wide ? 256 : 16, table_records);
+  static uint64_t records[600];
+  static int payload[640];
+  static long total[640];
+  static int record_maps[640];
+  static int weight[640];
+  long class_words = 0;
+  long weight_sum = 0;
+  double worst = 0.0;
+  int first;
+  int refused_first = 0;
+  int least = 256;
+  int most = 0;
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  int request;
+
+  reg_write(m, ADDR_FRAME_WORDS, 65535);
+  for (entry = 0; entry < entries / per_onu; entry++) {
+    rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+  }
+  for (entry = 0; entry < entries; entry++) {
+    weight[entry] = entry % 16 == 5 ? 1 : 40;
+    weight_sum += weight[entry];
+    total[entry] = 0;
+    record_maps[entry] = 0;
+    config_write(m, entry, cfg0(0x200 + entry, entry / per_onu, 3, 0), cfg1(0, 0, 0, weight[entry]),
+                 0xFFFF0000u, 0xFFFF0000u);
+  }
+
+  for (frame = 0; frame < 256; frame++) {
+    int refused = 0;
+    for (request = 0; request < 8; request++) {
+      rbl_dba_model_directed(m, 0, 0x3000 + request, 16, 0, 0, 0, 0);
+    }
+    rbl_dba_model_frame_start(m, 0);
+    first = rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3);
+    CHECK(first == refused_first, "map %d: first %d, expected %d", frame, first, refused_first);
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
+    count = read_map(m, records, &seq);
+    payloads(records, count, 0x200, payload, entries);
+
+    /* tally in visit order, keeping the first entry left without a record */
+    refused_first = -1;
+    for (entry = 0; entry < entries; entry++) {
+      int visited = (first + entry) % entries;
+      if (payload[visited] >= 0) {
+        total[visited] += payload[visited];
+        class_words += payload[visited];
+        record_maps[visited]++;
+      } else {
+        if (refused_first < 0) refused_first = visited;
+        refused++;
+      }
+    }
+    CHECK(count == table_records && refused == entries - table_records + 8,
+          "map %d: %d records, %d refused", frame, count, refused);
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_RECORD_CUT, 0) == refused, "map %d: %d cuts",
+          frame, rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_RECORD_CUT, 0));
+  }
+
+  for (entry = 0; entry < entries; entry++) {
+    double expected = (double)class_words * weight[entry] / (double)weight_sum;
+    double error = 100.0 * ((double)total[entry] - expected) / expected;
+    if (error < 0) error = -error;
+    if (error > worst) worst = error;
+    if (record_maps[entry] < least) least = record_maps[entry];
+    if (record_maps[entry] > most) most = record_maps[entry];
+    if (!wide) {
+      CHECK(total[entry] == totals[entry], "entry %d over 256 maps: %ld, expected %ld", entry,
+            total[entry], totals[entry]);
+    }
+  }
+  CHECK(most - least <= 1, "records in %d to %d maps", least, most);
+  CHECK(worst <= 5.0, "worst share %.2f %% off its weight", worst);
+  rbl_dba_model_free(m);
+}
+
 int main(void) {
   test_fixed_and_report();
   test_surplus();
@@ -1267,6 +1375,8 @@ int main(void) {
   test_unequal_weights();
   test_shared_onu();
   test_start_point();
+  test_record_rotation(0);
+  test_record_rotation(1);
   test_directed();
   test_config_move();
   test_target_figures();

@@ -36,6 +36,7 @@ class Engine:
         self.ploamu = set()
         self.start = [0] * 6
         self.map_number = 0
+        self.directed = ()
 
     def add(self, *args, **kwargs):
         self.entries.append(Entry(*args, **kwargs))
@@ -44,12 +45,16 @@ class Engine:
     def burst(self, onu):
         return self.overhead[self.profile[onu]] + (self.ploamu_words if onu in self.ploamu else 0)
 
-    def build(self, quiet_words=0):
-        """One map. Returns the payload of every entry with a record and the figures of each class."""
+    def build(self, quiet_words=0, directed=()):
+        """One map. Returns the payload of every entry with a record and the figures of each class.
+
+        directed holds the sizes of directed allocations of profile 0, each taking a record."""
         entries = sorted(self.entries, key=lambda e: e.index)
         self.free = self.frame_words - quiet_words
-        self.records = 0
+        self.free -= sum(self.overhead[0] + words for words in directed)
+        self.records = len(directed)
         self.burst_made = set()
+        self.cuts = 0
         self.payload = {}
         self.demand = {}
         self.figures = {}
@@ -94,9 +99,11 @@ class Engine:
             return eligible(e) and room(e) > 0
 
         def visit(e, want, hold=None):
-            """Grant to one entry; returns (capped, held, cut)."""
+            """Grant to one entry; returns (capped, held, refused, no record)."""
             new = e.index not in self.payload
             cost = self.burst(e.onu) if new and e.onu not in self.burst_made else 0
+            no_record = new and self.records >= self.map_records
+            refused = no_record or cost > self.free
             limit = min(self.demand[e.index], e.credit, room(e))
             bound = min(want, limit)
             if cost > self.free:
@@ -108,9 +115,10 @@ class Engine:
             grant = min(bound, capacity)
             held = capacity < bound
             if grant == 0:
-                return False, held, False
-            if new and self.records >= self.map_records:
-                return False, held, True
+                return False, held, refused, no_record
+            if no_record:
+                self.cuts += 1
+                return False, held, True, True
             if new:
                 self.records += 1
                 self.payload[e.index] = 0
@@ -122,16 +130,16 @@ class Engine:
             self.payload[e.index] += grant
             self.demand[e.index] -= grant
             e.credit -= grant
-            return limit < want, held, False
+            return limit < want, held, refused, False
 
         def share_visit(e, share, hold=None):
             q = e.weight * share + e.rem
             want = q // WORD
             if hold is not None:
                 want = max(want, 1)
-            capped, held, cut = visit(e, want, hold)
+            capped, held, refused, no_record = visit(e, want, hold)
             e.rem = WORD - 1 if held and q >= WORD else q % WORD
-            return capped
+            return capped, refused, no_record
 
         # surplus
         for k in range(1, 6):
@@ -145,15 +153,24 @@ class Engine:
             later = [e for e in chain if e.index >= self.start[k]]
             first = later[0] if later else chain[0]
             figure["first"] = first.index
-            self.start[k] = (first.index + 1) % self.num_alloc
             at = chain.index(first)
             order = chain[at:] + chain[:at]
 
+            # a refused entry leaves the list, and the first one refused a
+            # record begins the next map
             listed = []
+            without_record = []
             for position, e in enumerate(order):
-                share_visit(e, share, reserve[k] + len(order) - 1 - position)
-                if can_take(e):
+                hold = reserve[k] + len(order) - 1 - position
+                _, refused, no_record = share_visit(e, share, hold)
+                if no_record:
+                    without_record.append(e)
+                if can_take(e) and not refused:
                     listed.append(e)
+            if without_record:
+                self.start[k] = without_record[0].index
+            else:
+                self.start[k] = (first.index + 1) % self.num_alloc
 
             round_number = 2
             capped = False
@@ -166,8 +183,9 @@ class Engine:
                 capped = False
                 kept = []
                 for e in listed:
-                    capped |= share_visit(e, share)
-                    if can_take(e):
+                    entry_capped, refused, _ = share_visit(e, share)
+                    capped |= entry_capped
+                    if can_take(e) and not refused:
                         kept.append(e)
                 listed = kept
                 round_number += 1
@@ -230,6 +248,15 @@ def scenario(name):
         engine.add(1, 4, 5, 1)
         engine.add(1023, 5, 5, 1)
         return engine, 8
+    if name in ("record_limit", "record_limit_max"):
+        # eight directed allocations of 16 words before every map, so 56 or
+        # 504 records are left for 64 or 640 entries of best effort 1
+        wide = name == "record_limit_max"
+        engine = Engine(1024, 512, 65535, [64] * 4) if wide else Engine(64, 64, 65535, [64] * 4)
+        for index in range(640 if wide else 64):
+            engine.add(index, index // (5 if wide else 4), 3, 1 if index % 16 == 5 else 40)
+        engine.directed = [16] * 8
+        return engine, 256
     raise SystemExit(f"no scenario {name}")
 
 
@@ -244,7 +271,7 @@ def main():
     maps = args.maps or maps
     totals = {}
     for number in range(maps):
-        payload = engine.build(args.quiet if number == 0 else 0)
+        payload = engine.build(args.quiet if number == 0 else 0, engine.directed)
         for index, words in payload.items():
             totals[index] = totals.get(index, 0) + words
         if args.each:
@@ -252,7 +279,8 @@ def main():
                                for k, f in engine.figures.items() if f["first"] >= 0)
             sizes = " ".join(f"{index}:{payload[index]}" for index in sorted(payload))
             rems = " ".join(f"{e.index}:{e.rem}" for e in engine.entries)
-            print(f"map {number}: {sizes} | free {engine.free} | {classes} | rem {rems}")
+            print(f"map {number}: {sizes} | free {engine.free} | cuts {engine.cuts} | {classes} "
+                  f"| rem {rems}")
     print("totals " + " ".join(f"{index}:{totals[index]}" for index in sorted(totals)))
 
 
