@@ -209,7 +209,9 @@ typedef struct {
   uint32_t class_need[NUM_CLASSES + 1];
   uint32_t class_record_cut[NUM_CLASSES + 1];
   uint32_t class_overhead[NUM_CLASSES + 1];
+  uint32_t class_unrecorded[NUM_CLASSES + 1];
   int class_first[NUM_CLASSES + 1];
+  int class_point[NUM_CLASSES + 1];
 } map_stat_t;
 
 /* Per-map figures of the last RBL_DBA_WINDOW maps, with their running sums */
@@ -266,7 +268,8 @@ typedef struct {
   /* frame control */
   int init_done;
   int builds;
-  int start_point[NUM_CLASSES + 1];
+  int hold_point[NUM_CLASSES + 1];
+  int record_point[NUM_CLASSES + 1];
   int published;
   int last_seq;
   int any_build;
@@ -465,7 +468,8 @@ void rbl_dba_model_reset(void *handle) {
 
   m->init_done = 0;
   m->builds = 0;
-  memset(m->start_point, 0, sizeof(m->start_point));
+  memset(m->hold_point, 0, sizeof(m->hold_point));
+  memset(m->record_point, 0, sizeof(m->record_point));
   m->published = 0;
   m->last_seq = 0;
   m->any_build = 0;
@@ -1238,6 +1242,7 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   int chain_count = 0;
   int begin = -1;
   int refused = -1;
+  int *point;
   int *list = m->share_list[0];
   int count = 0;
   int capped = 0;
@@ -1248,16 +1253,29 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
   m->map_stat.class_free[surplus_class] = b->free;
   m->map_stat.class_reserve[surplus_class] = reserve;
   m->map_stat.class_first[surplus_class] = -1;
+  m->map_stat.class_point[surplus_class] = -1;
   if (weight_sum == 0) return;
   share = (uint32_t)(((uint64_t)spare << 16) / weight_sum);
   m->map_stat.class_share[surplus_class] = share;
+
+  /* Start from the record point when the free records cannot cover the
+     entries still without one, else from the hold point. Keeping the record
+     point apart stops maps with enough records from pulling the rotation of
+     refusals back. */
+  if (m->map_records - b->records < (int)m->map_stat.class_unrecorded[surplus_class]) {
+    point = &m->record_point[surplus_class];
+    m->map_stat.class_point[surplus_class] = RBL_DBA_POINT_RECORD;
+  } else {
+    point = &m->hold_point[surplus_class];
+    m->map_stat.class_point[surplus_class] = RBL_DBA_POINT_HOLD;
+  }
 
   /* Chain of the class and its first visit. Nothing before this round
      changes whether an entry of the class is eligible, so the chain can be
      read off the table here. */
   for (entry = 0; entry < m->num_alloc; entry++) {
     if (!entry_eligible(m, entry, surplus_class)) continue;
-    if (begin < 0 && entry >= m->start_point[surplus_class]) begin = chain_count;
+    if (begin < 0 && entry >= *point) begin = chain_count;
     chain[chain_count++] = entry;
   }
   if (begin < 0) begin = 0;
@@ -1273,9 +1291,8 @@ static void surplus_class(build_t *b, int surplus_class, uint32_t weight_sum) {
     share_keep(b, entry, outcome, list, &count, &list_weight);
   }
 
-  /* The next map begins with the first entry left without a record, so the
-     records go round the class. */
-  m->start_point[surplus_class] = refused >= 0 ? refused : (chain[begin] + 1) % m->num_alloc;
+  /* only the point this round started from moves */
+  *point = refused >= 0 ? refused : (chain[begin] + 1) % m->num_alloc;
 
   /* later rounds over the list, without the reserve */
   for (round = 2; b->free > 0 && count > 0; round++) {
@@ -1328,6 +1345,7 @@ static void class_figures(build_t *b) {
     if (!entry_eligible(m, entry, 0)) continue;
     st->eligible_start = 1;
     ms->class_eligible[c->surplus_class]++;
+    if (!m->state[entry].has_record) ms->class_unrecorded[c->surplus_class]++;
     ms->class_need[c->surplus_class] +=
         1 + b->cfg.overhead[u->profile] + (u->ploamu ? b->cfg.ploamu_words : 0);
 
@@ -1684,6 +1702,8 @@ int rbl_dba_model_stat(void *handle, int what, int index) {
     case RBL_DBA_STAT_CLASS_RECORD_CUT: return class_ok ? (int)ms->class_record_cut[index] : 0;
     case RBL_DBA_STAT_CLASS_OVERHEAD: return class_ok ? (int)ms->class_overhead[index] : 0;
     case RBL_DBA_STAT_CLASS_FIRST: return class_ok ? ms->class_first[index] : -1;
+    case RBL_DBA_STAT_CLASS_UNRECORDED: return class_ok ? (int)ms->class_unrecorded[index] : 0;
+    case RBL_DBA_STAT_CLASS_POINT: return class_ok ? ms->class_point[index] : -1;
     case RBL_DBA_STAT_ENTRY_ACTIVE: return es ? es->active : 0;
     case RBL_DBA_STAT_ENTRY_DEMAND: return es ? (int)es->demand : 0;
     case RBL_DBA_STAT_ENTRY_FIXED_DUE: return es ? (int)es->fixed_due : 0;

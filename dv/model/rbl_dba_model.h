@@ -60,6 +60,8 @@ enum {
   RBL_DBA_STAT_CLASS_RECORD_CUT = 23, /* record cuts in the class's passes */
   RBL_DBA_STAT_CLASS_OVERHEAD = 24, /* burst words spent on new records */
   RBL_DBA_STAT_CLASS_FIRST = 25,    /* entry its first round visited first, -1 */
+  RBL_DBA_STAT_CLASS_UNRECORDED = 26, /* entries eligible after pass 1 without a record */
+  RBL_DBA_STAT_CLASS_POINT = 27,    /* RBL_DBA_POINT_* its first round used, -1 */
   /* last map, index = entry */
   RBL_DBA_STAT_ENTRY_ACTIVE = 32,
   RBL_DBA_STAT_ENTRY_DEMAND = 33,       /* demand at pass 1 (step 4) */
@@ -137,6 +139,9 @@ enum {
   RBL_DBA_IDLE_OVERHEAD = 8,
   RBL_DBA_IDLE_UNEXPLAINED = 16
 };
+
+/* Start point of a class's first share round, RBL_DBA_STAT_CLASS_POINT */
+enum { RBL_DBA_POINT_HOLD = 0, RBL_DBA_POINT_RECORD = 1 };
 
 /* Life cycle */
 void *rbl_dba_model_new(int num_alloc, int num_onu, int map_records, int g_start);
