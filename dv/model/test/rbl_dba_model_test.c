@@ -307,7 +307,7 @@ static void test_credit_capped(void) {
 /* The non-assured class caps an entry in each of rounds 1 to 7 and so spends
    the four rounds after a third that the build has. Best effort 0 caps one in
    its third round but gets no fourth, and its fill pass gives what is left to
-   whichever of the weight-3 and weight-1 entries the start point lists first.
+   whichever of the weight-3 and weight-1 entries the hold point lists first.
    With a count per class the two would end near 549 and 183. Sizes were
    worked by surplus_calc.py (scenario rounds_in_build). */
 static void test_rounds_in_build(void) {
@@ -1202,11 +1202,11 @@ static void test_shared_onu(void) {
   }
 }
 
-/* The start point of a class whose entries sit low in a 1,024-entry table
-   moves one eligible entry a map, where entry m mod NUM_ALLOC would begin at
-   entry 3 for maps 0 to 3. Best effort 3 has entries 1 and 1023, so its start
-   point wraps to 0 after entry 1023. Reset sets both start points to 0, after
-   nine maps that left them at 4 and 2. At
+/* With a record for every entry, the hold point of a class whose entries sit
+   low in a 1,024-entry table moves one eligible entry a map, where entry
+   m mod NUM_ALLOC would begin at entry 3 for maps 0 to 3. Best effort 3 has
+   entries 1 and 1023, so its hold point wraps to 0 after entry 1023. Reset
+   sets both classes' points to 0, after nine maps that left them at 4 and 2. At
    262 words best effort 2 has 6 words over its reserve, 1.5 each; sizes were
    worked by surplus_calc.py (scenario start_point). */
 static void test_start_point(void) {
@@ -1316,6 +1316,8 @@ static void test_record_rotation(int wide) {
     rbl_dba_model_frame_start(m, 0);
     first = rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3);
     CHECK(first == refused_first, "map %d: first %d, expected %d", frame, first, refused_first);
+    CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_POINT, 3) == RBL_DBA_POINT_RECORD, "map %d: hold point",
+          frame);
     CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_MAP_IDLE, 0) == 0, "map %d: idle words", frame);
     count = read_map(m, records, &seq);
     payloads(records, count, 0x200, payload, entries);
@@ -1356,6 +1358,87 @@ static void test_record_rotation(int wide) {
   rbl_dba_model_free(m);
 }
 
+/* One directed allocation in even maps leaves 63 records for 64 saturated
+   weight-1 entries, four to an ONU, and odd maps leave 64. Even maps start from
+   the record point, which steps back one entry a map as each map refuses the
+   entry before it, and odd maps start from the hold point, which steps on one.
+   A single start point would come back to the same place after every odd map
+   and refuse the same entry in every even map, leaving it at half its words.
+   The totals of maps 0 to 255 were worked by surplus_calc.py (scenario
+   alternate_records). Two more maps leave the points at 63 and 1, and after
+   reset both maps start at entry 0 again. */
+static void test_alternate_records(void) {
+  static const long totals[64] = {
+      59750, 59744, 59742, 59746, 59740, 59748, 59741, 59742,
+      59742, 59745, 59745, 59751, 59748, 59742, 59736, 59743,
+      59743, 59753, 59746, 59746, 59741, 59744, 59742, 59746,
+      59744, 59748, 59745, 59748, 59744, 59745, 59744, 59745,
+      59742, 59746, 59743, 59746, 59742, 59744, 59743, 59744,
+      59740, 59743, 59748, 59743, 59744, 59744, 59742, 59743,
+      59745, 59744, 59744, 59746, 59744, 59746, 59741, 59739,
+      59737, 59738, 59736, 59743, 59740, 59740, 59763, 59744};
+  void *m = rbl_dba_model_new(64, 16, 64, 0);
+  uint64_t records[600];
+  int payload[64];
+  long total[64];
+  int record_maps[64];
+  int seq;
+  int count;
+  int frame;
+  int entry;
+  int run;
+
+  for (run = 0; run < 2; run++) {
+    rbl_dba_model_init_done(m);
+    reg_write(m, ADDR_CTRL, 1);
+    reg_write(m, ADDR_FRAME_WORDS, 16000);
+    for (entry = 0; entry < 16; entry++) rbl_dba_model_onu_event(m, entry, ONU_ENABLE, 0);
+    for (entry = 0; entry < 64; entry++) {
+      total[entry] = 0;
+      record_maps[entry] = 0;
+      config_write(m, entry, cfg0(0x100 + entry, entry / 4, 3, 0), cfg1(0, 0, 0, 1), 0xFFFF0000u,
+                   0xFFFF0000u);
+    }
+
+    for (frame = 0; frame < (run ? 2 : 258); frame++) {
+      int even = frame % 2 == 0;
+      int first = even ? (64 - frame / 2 % 64) % 64 : frame / 2 % 64;
+      int point = even ? RBL_DBA_POINT_RECORD : RBL_DBA_POINT_HOLD;
+      int refused = -1;
+      if (even) rbl_dba_model_directed(m, 0, 0x3000, 16, 0, 0, 0, 0);
+      rbl_dba_model_frame_start(m, 0);
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_UNRECORDED, 3) == 64,
+            "run %d map %d: %d entries without a record", run, frame,
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_UNRECORDED, 3));
+      CHECK(rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_POINT, 3) == point &&
+                rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3) == first,
+            "run %d map %d: point %d first %d, expected %d", run, frame,
+            rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_POINT, 3), rbl_dba_model_stat(m, RBL_DBA_STAT_CLASS_FIRST, 3),
+            first);
+      count = read_map(m, records, &seq);
+      payloads(records, count, 0x100, payload, 64);
+      for (entry = 0; entry < 64; entry++) {
+        if (payload[entry] < 0) {
+          CHECK(refused < 0, "run %d map %d: entries %d and %d refused", run, frame, refused, entry);
+          refused = entry;
+        } else if (frame < 256) {
+          total[entry] += payload[entry];
+          record_maps[entry]++;
+        }
+      }
+      CHECK(refused == (even ? (first + 63) % 64 : -1), "run %d map %d: entry %d refused", run, frame, refused);
+    }
+
+    for (entry = 0; entry < 64 && !run; entry++) {
+      CHECK(record_maps[entry] == 254 && total[entry] == totals[entry],
+            "entry %d over 256 maps: records in %d, %ld words, expected %ld", entry, record_maps[entry],
+            total[entry], totals[entry]);
+    }
+    rbl_dba_model_reset(m);
+  }
+  rbl_dba_model_free(m);
+}
+
 int main(void) {
   test_fixed_and_report();
   test_surplus();
@@ -1377,6 +1460,7 @@ int main(void) {
   test_start_point();
   test_record_rotation(0);
   test_record_rotation(1);
+  test_alternate_records();
   test_directed();
   test_config_move();
   test_target_figures();

@@ -34,9 +34,10 @@ class Engine:
         self.entries = []
         self.profile = {}
         self.ploamu = set()
-        self.start = [0] * 6
+        self.hold_point = [0] * 6
+        self.record_point = [0] * 6
         self.map_number = 0
-        self.directed = ()
+        self.directed = [()]
 
     def add(self, *args, **kwargs):
         self.entries.append(Entry(*args, **kwargs))
@@ -84,6 +85,7 @@ class Engine:
             return e.surplus_class != 0 and e.weight != 0 and self.demand[e.index] > 0 and e.credit > 0
 
         chains = {k: [e for e in entries if e.surplus_class == k and eligible(e)] for k in range(1, 6)}
+        unrecorded = {k: sum(e.index not in self.payload for e in chain) for k, chain in chains.items()}
         reserve = {}
         counted = {}
         for k, chain in chains.items():
@@ -144,20 +146,24 @@ class Engine:
         # surplus
         for k in range(1, 6):
             chain = chains[k]
-            figure = {"free": self.free, "reserve": reserve[k], "share": 0, "first": -1}
+            figure = {"free": self.free, "reserve": reserve[k], "share": 0, "first": -1, "point": "-"}
             self.figures[k] = figure
             weight = sum(e.weight for e in chain)
             if weight == 0:
                 continue
             figure["share"] = share = max(self.free - reserve[k], 0) * WORD // weight
-            later = [e for e in chain if e.index >= self.start[k]]
+            # the record point when the free records cannot cover the entries
+            # still without one, else the hold point
+            points = self.record_point if self.map_records - self.records < unrecorded[k] else self.hold_point
+            figure["point"] = "record" if points is self.record_point else "hold"
+            later = [e for e in chain if e.index >= points[k]]
             first = later[0] if later else chain[0]
             figure["first"] = first.index
             at = chain.index(first)
             order = chain[at:] + chain[:at]
 
             # a refused entry leaves the list, and the first one refused a
-            # record begins the next map
+            # record moves the point this round started from
             listed = []
             without_record = []
             for position, e in enumerate(order):
@@ -168,9 +174,9 @@ class Engine:
                 if can_take(e) and not refused:
                     listed.append(e)
             if without_record:
-                self.start[k] = without_record[0].index
+                points[k] = without_record[0].index
             else:
-                self.start[k] = (first.index + 1) % self.num_alloc
+                points[k] = (first.index + 1) % self.num_alloc
 
             round_number = 2
             capped = False
@@ -255,7 +261,15 @@ def scenario(name):
         engine = Engine(1024, 512, 65535, [64] * 4) if wide else Engine(64, 64, 65535, [64] * 4)
         for index in range(640 if wide else 64):
             engine.add(index, index // (5 if wide else 4), 3, 1 if index % 16 == 5 else 40)
-        engine.directed = [16] * 8
+        engine.directed = [(16,) * 8]
+        return engine, 256
+    if name == "alternate_records":
+        # one directed allocation of 16 words in even maps only, so even maps
+        # leave 63 records for the 64 entries of best effort 1 and odd maps 64
+        engine = Engine(64, 64, 16000, [64] * 4)
+        for index in range(64):
+            engine.add(index, index // 4, 3, 1)
+        engine.directed = [(16,), ()]
         return engine, 256
     raise SystemExit(f"no scenario {name}")
 
@@ -271,11 +285,11 @@ def main():
     maps = args.maps or maps
     totals = {}
     for number in range(maps):
-        payload = engine.build(args.quiet if number == 0 else 0, engine.directed)
+        payload = engine.build(args.quiet if number == 0 else 0, engine.directed[number % len(engine.directed)])
         for index, words in payload.items():
             totals[index] = totals.get(index, 0) + words
         if args.each:
-            classes = " ".join(f"c{k}:free={f['free']},reserve={f['reserve']},first={f['first']}"
+            classes = " ".join(f"c{k}:free={f['free']},reserve={f['reserve']},{f['point']}={f['first']}"
                                for k, f in engine.figures.items() if f["first"] >= 0)
             sizes = " ".join(f"{index}:{payload[index]}" for index in sorted(payload))
             rems = " ".join(f"{e.index}:{e.rem}" for e in engine.entries)
