@@ -237,6 +237,7 @@ package rbl_dba_tests_pkg;
       "dba_surplus_capped": test_surplus_capped();
       "dba_surplus_chain": test_surplus_chain();
       "dba_surplus_reserve": test_surplus_reserve();
+      "dba_surplus_record_limit": test_surplus_record_limit();
       "dba_reports_line_rate", "dba_stale_reports", "dba_seq_wrap", "dba_silent_onu", "dba_config_rewrite", "dba_over_grant": run_reports_test(test_name);
       "dba_onu_low_power", "dba_onu_fwi", "dba_onu_ploamu", "dba_onu_event_at_build": run_onu_test(test_name);
       "dba_directed_quiet", "dba_directed_full_queue", "dba_directed_too_large", "dba_directed_table_full": run_directed_test(test_name);

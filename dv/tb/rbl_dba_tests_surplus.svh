@@ -672,3 +672,171 @@ task automatic test_surplus_reserve();
   check(filed_failure == "", filed_failure);
   check(mixed_failure == "", mixed_failure);
 endtask
+
+// One best-effort class near the record limit. Eight directed allocations
+// take records ahead of the table in every map, so fewer records are left
+// than the class has saturated entries.
+task automatic test_surplus_record_limit();
+  localparam int DIRECTED_RECORDS = 8;
+  localparam int DIRECTED_BASE = 'h3000;
+  localparam int DIRECTED_WORDS = 16;
+  localparam int ALLOC_BASE = 'h200;
+  int entries;
+  int per_onu;
+  int records_left;
+  int maps;
+  int outcome;
+  int payload[MAX_ALLOC];
+  int weight_of[];
+  longint words[];
+  int record_maps[];
+  longint weight_sum;
+  longint class_words;
+  int recorded_min;
+  int recorded_max;
+  int unrefused_maps;
+  int directed_missing;
+  int record_maps_min;
+  int record_maps_max;
+  int checked;
+  real over;
+  real under;
+  int over_entry;
+  int under_entry;
+  string failure;
+  contract_t contract;
+
+  // The class and the ONUs it is spread over, by build
+  if (env.num_alloc <= 64) begin
+    entries = 64;
+    per_onu = 4;
+  end else if (env.num_alloc <= 256) begin
+    entries = 256;
+    per_onu = 4;
+  end else begin
+    entries = 640;
+    per_onu = 5;
+  end
+  records_left = env.map_records - DIRECTED_RECORDS;
+  maps = map_count(256, 256, 256);
+  env.max_cycles += longint'(maps) * 2 * longint'(env.frame_period);
+  env.mismatch_go_on = 1'b1;
+
+  env.start();
+  env.reg_write(ADDR_FRAME_WORDS, 32'd65_535);
+  env.onus_up(entries / per_onu);
+  weight_of = new[entries];
+  words = new[entries];
+  record_maps = new[entries];
+  weight_sum = 0;
+  for (int e = 0; e < entries; e++) begin
+    contract = plain_contract(ALLOC_BASE + e, e / per_onu);
+    contract.surplus_class = CLASS_BE1;
+    contract.weight = e % 16 == 5 ? 1 : 40;
+    contract.max_rate = 65535;
+    contract.max_bucket = 65535;
+    env.table_write(e, contract);
+    weight_of[e] = contract.weight;
+    weight_sum += contract.weight;
+  end
+  env.enable();
+
+  recorded_min = entries;
+  recorded_max = 0;
+  unrefused_maps = 0;
+  directed_missing = 0;
+  class_words = 0;
+  for (int map = 0; map < maps; map++) begin
+    int recorded;
+    int directed_records;
+
+    for (int d = 0; d < DIRECTED_RECORDS; d++)
+      env.directed(DIRECTED_ALLOC, DIRECTED_BASE + d, DIRECTED_WORDS, 1'b0, 1'b0, 1'b0, 0);
+    quick_frame(outcome);
+    check(outcome == FS_BUILT, $sformatf("map %0d not built", map));
+    surplus_payloads(payload);
+
+    // Words and records of the class, from the map as read
+    recorded = 0;
+    for (int e = 0; e < entries; e++) begin
+      if (payload[e] < 0) continue;
+      recorded++;
+      record_maps[e]++;
+      words[e] += payload[e];
+      class_words += payload[e];
+    end
+    if (recorded < recorded_min) recorded_min = recorded;
+    if (recorded > recorded_max) recorded_max = recorded;
+    if (recorded >= entries) unrefused_maps++;
+
+    directed_records = 0;
+    foreach (read_records[i])
+      if (int'(read_records[i].alloc_id) - DIRECTED_BASE inside {[0 : DIRECTED_RECORDS - 1]} &&
+          int'(read_records[i].size) == DIRECTED_WORDS)
+        directed_records++;
+    if (directed_records != DIRECTED_RECORDS) directed_missing++;
+  end
+
+  // Deviation of each entry from its weight's share of the class total,
+  // signed, over the entries whose share comes to a word a map or more
+  over = 0.0;
+  under = 0.0;
+  over_entry = -1;
+  under_entry = -1;
+  checked = 0;
+  record_maps_min = maps;
+  record_maps_max = 0;
+  for (int e = 0; e < entries; e++) begin
+    real expected;
+    real error;
+    expected = real'(class_words) * real'(weight_of[e]) / real'(weight_sum);
+    error = expected > 0.0 ? 100.0 * (real'(words[e]) - expected) / expected : 0.0;
+    if (record_maps[e] < record_maps_min) record_maps_min = record_maps[e];
+    if (record_maps[e] > record_maps_max) record_maps_max = record_maps[e];
+    metric($sformatf("surplus_record_limit_entry %0d weight %0d maps %0d words %0d expected %0.0f error_pct %0.2f",
+                     e, weight_of[e], record_maps[e], words[e], expected, error));
+    if (expected < real'(maps)) continue;
+    checked++;
+    if (error > over) begin
+      over = error;
+      over_entry = e;
+    end
+    if (error < under) begin
+      under = error;
+      under_entry = e;
+    end
+  end
+  metric($sformatf("surplus_record_limit maps %0d entries %0d records_left %0d class_words %0d weight_sum %0d",
+                   maps, entries, records_left, class_words, weight_sum));
+  metric($sformatf("surplus_record_limit_error_pct_over %0.2f entry %0d", over, over_entry));
+  metric($sformatf("surplus_record_limit_error_pct_under %0.2f entry %0d", under, under_entry));
+  metric($sformatf("surplus_record_limit_entries_with_record_per_map min %0d max %0d", recorded_min,
+                   recorded_max));
+  metric($sformatf("surplus_record_limit_maps_with_record_per_entry min %0d max %0d", record_maps_min,
+                   record_maps_max));
+  metric($sformatf("surplus_record_limit_entries_checked %0d of %0d", checked, entries));
+  metric($sformatf("surplus_record_limit_model_mismatch beats %0d maps %0d", env.mismatch_beats,
+                   env.mismatch_maps));
+
+  env.settle();
+  env.check_registers();
+
+  // The case must be met before the shares mean anything
+  check(directed_missing == 0, $sformatf("%0d maps without the %0d directed records of %0d words", directed_missing,
+                                         DIRECTED_RECORDS, DIRECTED_WORDS));
+  check(unrefused_maps == 0, $sformatf("%0d of %0d maps gave every entry a record", unrefused_maps, maps));
+  check(checked == entries, $sformatf("only %0d of %0d entries have a share of a word a map", checked, entries));
+
+  failure = "";
+  if (over > 5.0)
+    failure = $sformatf("entry %0d (weight %0d) has %0d words, %0.2f %% over its weight's share", over_entry,
+                        weight_of[over_entry], words[over_entry], over);
+  if (under < -5.0)
+    failure = {failure, failure != "" ? ", and " : "", $sformatf(
+               "entry %0d (weight %0d) has %0d words, %0.2f %% under its weight's share", under_entry,
+               weight_of[under_entry], words[under_entry], -under)};
+  if (failure != "" && env.mismatch_beats != 0)
+    tb_fail($sformatf("%s, and %0d map beats in %0d maps differ from the model", failure, env.mismatch_beats,
+                      env.mismatch_maps));
+  check(failure == "", failure);
+endtask
