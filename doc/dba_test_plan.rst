@@ -278,6 +278,23 @@ Test                           What it checks
                                5 % of a twelfth of what the class received. Map
                                beats that differ from the model fail the run at
                                its end, so the figures are printed either way.
+``dba_surplus_record_limit``   One best-effort class of saturated
+                               non-reporting entries, four to an ONU (five in
+                               the maximum build), with weight 1 where the
+                               entry number is 5 modulo 16 and 40 elsewhere,
+                               and ``FRAME_WORDS`` 65,535. Eight directed
+                               allocations of 16 words are queued before every
+                               frame start, so 56 records are left for 64
+                               entries in the minimum build, 248 for 256 in
+                               the default and 504 for 640 in the maximum.
+                               Over 256 maps, from the maps read: every map
+                               refuses some entry a record, every entry's
+                               share comes to at least a word a map, and each
+                               entry's words are within 5 % of the class's
+                               words times its weight over the weight sum.
+                               Map beats that differ from the model fail the
+                               run at its end, so the figures are printed
+                               either way.
 ``dba_reports_line_rate``      Every entry has a DBRu-only record in every map.
                                Bursts of one report a cycle for the two maps before
                                the last one built, up to ``2 * MAP_RECORDS + 64`` a
