@@ -9,7 +9,9 @@
 // every state and report entry, the event counts and the number of surplus
 // passes, seen as config reads (one per entry visited). Between builds we
 // stand in for layout (G grows by the payload, per-map fields clear) and
-// change configs, reports, ONU states and build values at random.
+// change configs, reports, ONU states and build values at random. A few
+// builds aim at a case, with free words or credits that trial builds of the
+// model on the same tables show to reach it.
 module rbl_dba_pass_tb
   import rbl_dba_pkg::*;
 #(
@@ -184,31 +186,43 @@ module rbl_dba_pass_tb
   int      m_late_rounds;
   int      m_class_rounds       [NUM_CLASSES];
   bit      m_class_fill         [NUM_CLASSES];
+  int      m_late_reads;
+  longint  m_pass1_free;
+  int      m_round_words        [NUM_ALLOC][8];
 
   // Each class's start point lives in the unit from reset to reset, so the
   // model keeps its own copy across builds and clears it wherever we reset
   int      m_start              [NUM_CLASSES];
 
-  // What the model saw, so a test can show it reached its cases
-  int      seen_fill_passes;
-  int      seen_fills_ruled_out;
-  int      seen_share_passes;
-  int      seen_extra_rounds;
-  int      seen_room_caps;
-  int      seen_surplus_records;
-  int      seen_surplus_grants;
-  int      seen_report_clears;
-  int      seen_new_resets;
-  int      seen_lim_caps;
-  int      seen_records_full;
-  int      seen_shortfalls;
-  int      seen_reserved_shares;
-  int      seen_cuts;
-  int      seen_hold_cuts;
-  int      seen_hold_zeros;
-  int      seen_carries;
-  int      seen_partial_carries;
-  int      seen_least_wants;
+  // What the model saw, so a test can show it reached its cases. A trial
+  // build puts these back as they were.
+  typedef struct {
+    int fill_passes;
+    int fills_ruled_out;
+    int share_passes;
+    int extra_rounds;
+    int room_caps;
+    int surplus_records;
+    int surplus_grants;
+    int report_clears;
+    int new_resets;
+    int lim_caps;
+    int records_full;
+    int shortfalls;
+    int reserved_shares;
+    int cuts;
+    int hold_cuts;
+    int hold_zeros;
+    int carries;
+    int partial_carries;
+    int least_wants;
+    int refused_records;
+    int refused_bursts;
+    int refused_starts;
+    int moved_starts;
+  } seen_t;
+
+  seen_t seen;
 
   function automatic string show_state(input state_t s);
     return $sformatf(
@@ -277,6 +291,8 @@ module rbl_dba_pass_tb
     m_cuts = 0;
     m_surplus_reads = 0;
     m_late_rounds = 0;
+    m_late_reads = 0;
+    foreach (m_round_words[e, r]) m_round_words[e][r] = 0;
     foreach (m_class_rounds[c]) begin
       m_class_rounds[c] = 0;
       m_class_fill[c]   = 0;
@@ -304,7 +320,7 @@ module rbl_dba_pass_tb
         s.si_phase = 0;
         s.dbru_phase = 0;
         m_new[e] = 0;
-        seen_new_resets++;
+        seen.new_resets++;
       end
 
       ac = min2(longint'(s.assured_credit) + c.assured_rate, c.assured_bucket);
@@ -324,7 +340,7 @@ module rbl_dba_pass_tb
         if (used >= m_rep[e].occupancy) begin
           m_rep[e].valid = 0;
           demand = 0;
-          seen_report_clears++;
+          seen.report_clears++;
         end else begin
           demand = longint'(m_rep[e].occupancy) - used;
         end
@@ -349,7 +365,7 @@ module rbl_dba_pass_tb
         gf = min2(min2(wf, avail), lim);
         ga = min2(min2(demand - min2(demand, gf), ac), min2(avail - gf, lim - gf));
       end
-      if (wf > lim) seen_lim_caps++;
+      if (wf > lim) seen.lim_caps++;
 
       // What the entry was owed, for the shortfall
       wa  = min2(demand - min2(demand, wf), ac);
@@ -362,7 +378,7 @@ module rbl_dba_pass_tb
       cut  = need && records >= MAP_RECORDS;
       if (cut) begin
         m_cuts++;
-        seen_records_full++;
+        seen.records_full++;
       end
       if (!made) begin
         gf = 0;
@@ -411,6 +427,8 @@ module rbl_dba_pass_tb
       end
     end
 
+    m_pass1_free = free;
+
     // Surplus, one class after the other: a share round over the class's
     // eligible entries, more rounds over the entries that can still take
     // words, then the fill pass over what the last round listed
@@ -423,53 +441,63 @@ module rbl_dba_pass_tb
       bit demand_met = 0;
       bit capped;
       bit fill = 0;
+      int first_refused;
+      int refused_records;
+      int refused_bursts;
       if (weight_sum[cls-1] == 0) continue;
       share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
-      if (reserve[cls-1] > 0) seen_reserved_shares++;
+      if (reserve[cls-1] > 0) seen.reserved_shares++;
 
-      // First round from the start point, which moves one past its first entry
+      // First round from the start point
       list.delete();
       for (int k = 0; k < NUM_ALLOC; k++) begin
         int e = (m_start[cls-1] + k) % NUM_ALLOC;
         if (m_eligible(e, cls)) list.push_back(e);
       end
       eligible_count = list.size();
-      m_start[cls-1] = (list[0] + 1) % NUM_ALLOC;
+      first_refused = -1;
 
       for (int round = 0; round < 8; round++) begin
         if (round > 0) begin
           if (!(free > 0 && list.size() > 0)) begin
-            if (free > 0 && demand_met) seen_fills_ruled_out++;
+            if (free > 0 && demand_met) seen.fills_ruled_out++;
             break;
           end
           if (round >= 3 && !(capped && m_late_rounds < 4)) fill = 1;
+          // The refused entries are missed only by a pass that follows
+          seen.refused_records += refused_records;
+          seen.refused_bursts += refused_bursts;
           if (fill) begin
-            seen_fill_passes++;
+            seen.fill_passes++;
             m_class_fill[cls-1] = 1;
           end else begin
             share = (free << 16) / list_weight;
-            seen_extra_rounds++;
+            seen.extra_rounds++;
             if (round >= 3) m_late_rounds++;
           end
         end else begin
-          seen_share_passes++;
+          seen.share_passes++;
         end
         if (!fill) m_class_rounds[cls-1]++;
         m_surplus_reads += list.size();
+        if (round >= 3 && !fill) m_late_reads += list.size();
         next_list.delete();
         list_weight = 0;
         capped = 0;
+        refused_records = 0;
+        refused_bursts = 0;
         foreach (list[k]) begin
           int e = list[k];
           config_t c = m_cfg[e];
           state_t s = m_state[e];
           longint q, want, lim, fixed_cost, uncut, cap, g;
+          bit no_record, no_burst;
           if (!fill) begin
             q = longint'(c.weight) * share + s.share_rem;
             want = q >> 16;
             if (round == 0 && want == 0) begin
               want = 1;
-              seen_least_wants++;
+              seen.least_wants++;
             end
           end else begin
             want = s.demand;
@@ -477,6 +505,10 @@ module rbl_dba_pass_tb
           lim = GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload;
           fixed_cost = 0;
           if (!s.has_record && !onu_record[c.onu]) fixed_cost = burst_cost(c.onu);
+
+          // Neither refusal can lift later in the map, so the entry leaves the list
+          no_record = !s.has_record && records >= MAP_RECORDS;
+          no_burst = fixed_cost > free;
 
           // The first round holds the class's reserve as it stands and a
           // word for each entry still to visit
@@ -486,29 +518,30 @@ module rbl_dba_pass_tb
           if (cap < 0) cap = 0;
           g = fixed_cost > free ? 0 : min2(uncut, cap);
           if (round == 0 && fixed_cost <= free && g < min2(uncut, free - fixed_cost)) begin
-            seen_hold_cuts++;
-            if (g == 0) seen_hold_zeros++;
+            seen.hold_cuts++;
+            if (g == 0) seen.hold_zeros++;
           end
 
           // What capacity held back from a share of a word or more is
           // carried, a record refused is not
           if (!fill) begin
             s.share_rem = g < uncut && q >= 65536 ? REM_W'(16'hFFFF) : REM_W'(q & 16'hFFFF);
-            if (g < uncut && q >= 65536) seen_carries++;
-            if (g < uncut && q >= 65536 && g > 0) seen_partial_carries++;
+            if (g < uncut && q >= 65536) seen.carries++;
+            if (g < uncut && q >= 65536 && g > 0) seen.partial_carries++;
           end
 
           if (g > 0 && !s.has_record && records >= MAP_RECORDS) begin
             m_cuts++;
-            seen_records_full++;
+            seen.records_full++;
             g = 0;
           end
           if (g > 0) begin
             // Demand met with credit to spare takes the entry off the list
             if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
-            if (!fill && g == lim && g < s.demand && g < s.max_credit) seen_room_caps++;
+            if (!fill && g == lim && g < s.demand && g < s.max_credit) seen.room_caps++;
             if (!fill && g < want && (s.demand < want || s.max_credit < want || lim < want)) capped = 1;
-            seen_surplus_grants++;
+            seen.surplus_grants++;
+            if (!fill) m_round_words[e][round] = int'(g);
             s.payload = GRANT_W'(s.payload + g);
             free -= fixed_cost + g;
             s.max_credit = CREDIT_W'(s.max_credit - g);
@@ -523,15 +556,29 @@ module rbl_dba_pass_tb
               s.has_record = 1;
               records++;
               onu_record[c.onu] = 1;
-              seen_surplus_records++;
+              seen.surplus_records++;
             end
           end
           m_state[e] = s;
-          if (!fill && s.demand > 0 && s.max_credit > 0
-              && GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload > 0) begin
+          if (fill) continue;
+          if (no_record) begin
+            refused_records++;
+            if (round == 0 && first_refused < 0) first_refused = e;
+          end else if (no_burst) begin
+            refused_bursts++;
+          end else if (s.demand > 0 && s.max_credit > 0
+                       && GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload > 0) begin
             next_list.push_back(e);
             list_weight += c.weight;
           end
+        end
+
+        // The start point moves to the first entry refused a record, else one
+        // past the first entry visited
+        if (round == 0) begin
+          m_start[cls-1] = first_refused >= 0 ? first_refused : (list[0] + 1) % NUM_ALLOC;
+          if (first_refused >= 0) seen.refused_starts++;
+          if (first_refused >= 0 && first_refused != (list[0] + 1) % NUM_ALLOC) seen.moved_starts++;
         end
         if (fill) break;
         list = next_list;
@@ -711,55 +758,127 @@ module rbl_dba_pass_tb
     if (chance(30)) random_build_cfg();
   endfunction
 
-  // Most entries go to the non-assured class, and entries 0 to 3 keep one in
-  // each other class. All records but four are taken before the build, and
-  // pass 1 makes those for four entries of the class with a fixed word, so
-  // the rest are refused and stay listed. The credit of the four runs out in
-  // rounds 3, 4, 5 and 6 in turn, half a want into the round, which leaves
-  // margin for the few words a round that free loses to them.
+  // Trial build of the model on the tables as they stand, so that stimulus
+  // can aim at a case. The counts and start points are put back after it.
+  seen_t tried;
+
+  function automatic void model_try(input int free_start, input int records_start);
+    seen_t kept = seen;
+    int kept_start[NUM_CLASSES];
+    kept_start = m_start;
+    m_cfg = cfg_mem;
+    m_state = state_mem;
+    m_new = new_mem;
+    m_rep = rep_mem;
+    model_build(free_start, records_start);
+    tried = seen;
+    seen = kept;
+    m_start = kept_start;
+  endfunction
+
+  // The non-assured class runs seven rounds over a long list. Entries 0 to 3
+  // keep one in each other class, and the non-assured class takes as many
+  // entries as records are left. Its heavy entries run out of credit in
+  // groups, a group a round with one word taken in it, so that every round
+  // from the third caps an entry and what the group would have taken stays
+  // over for the next round. Its light entries stay listed to the fill pass.
+  // The classes after it find no capacity left, because the fill pass gives
+  // it to the light entries. Trial builds set the credits, and of a few
+  // random weights, group sizes and free words we keep the one whose rounds
+  // after the third read the most entries.
+  int limit_free;
+
   function automatic void round_limit_class();
-    int candidates[$];
-    int limited[4];
-    longint others = 0;
-    longint limited_weight;
-    longint want;
-    longint free_words = longint'(build_cfg.frame_words) - 4;
+    int members[$];
+    int size = (NUM_ALLOC < MAP_RECORDS ? NUM_ALLOC : MAP_RECORDS) - 8;
+    config_t best_cfg[NUM_ALLOC];
+    int best_free;
+    int best_reads = -1;
 
     for (int e = 0; e < NUM_ALLOC; e++) begin
-      int cls = e < NUM_CLASSES - 1 ? e + 2 : (chance(75) ? 1 : pick(2, NUM_CLASSES));
-      if (int'(cfg_mem[e].surplus_class) != cls || cfg_mem[e].fixed_words != 0) begin
-        cfg_mem[e].surplus_class = surplus_class_e'(cls);
-        cfg_mem[e].fixed_words = '0;
-        new_mem[e] = 1'b1;
-      end
-      if (cls == 1) candidates.push_back(e);
-    end
-    candidates.shuffle();
-    for (int k = 0; k < 4; k++) limited[k] = candidates[k];
-    foreach (candidates[k]) if (k >= 4) others += cfg_mem[candidates[k]].weight;
-
-    // About 64 words a round for each of the four
-    limited_weight = (64 * others + free_words - 257) / (free_words - 256);
-    if (limited_weight < 1) limited_weight = 1;
-    if (limited_weight > 255) limited_weight = 255;
-    want = limited_weight * free_words / (others + 4 * limited_weight);
-    for (int k = 0; k < 4; k++) begin
-      config_t c = cfg_mem[limited[k]];
-      longint credit = (5 + 2 * k) * want / 2;
-      c.weight = WEIGHT_W'(limited_weight);
-      c.fixed_words = GRANT_W'(1);
-      c.service_interval = '0;
-      c.max_rate = CREDIT_W'(credit + 1);
-      c.max_bucket = CREDIT_W'(credit + 1);
-      cfg_mem[limited[k]] = c;
-      new_mem[limited[k]] = 1'b1;
+      int cls = e < NUM_CLASSES - 1 ? e + 2 : (e < size + NUM_CLASSES - 1 ? 1 : pick(2, NUM_CLASSES));
+      cfg_mem[e].surplus_class = surplus_class_e'(cls);
+      cfg_mem[e].fixed_words = '0;
+      new_mem[e] = 1'b1;
+      if (cls == 1) members.push_back(e);
     end
 
-    // Pass 1 wants no other record
+    // Pass 1 makes no record
     for (int u = 0; u < NUM_ONU; u++) begin
       onu_mem[u].fwi = 1'b0;
       onu_mem[u].ploamu = 1'b0;
     end
+
+    best_cfg = cfg_mem;
+    best_free = build_cfg.frame_words;
+    for (int attempt = 0, found_count = 0; attempt < 100 && found_count < 3; attempt++) begin
+      int group[7];
+      int heavies = 0;
+      int light_weight = pick(1, 3);
+      int heavy_weight = pick(100, 255);
+      int growth = pick(100, 130);
+      int factor = pick(105, 150);
+      longint weights = 0;
+      bit found = 1;
+
+      // Heavy entries by the round that caps them, more in the earlier rounds
+      for (int r = 6; r >= 0; r--) begin
+        group[r] = r == 6 ? 1 : (group[r+1] * growth + 99) / 100;
+        heavies += group[r];
+      end
+      if (heavies >= members.size()) continue;
+      members.shuffle();
+      foreach (members[k]) begin
+        cfg_mem[members[k]].weight = WEIGHT_W'(k < heavies ? heavy_weight : light_weight);
+        cfg_mem[members[k]].max_rate = 16'hFFFF;
+        cfg_mem[members[k]].max_bucket = 16'hFFFF;
+        weights += cfg_mem[members[k]].weight;
+      end
+      limit_free = int'(weights * factor / 100);
+      if (limit_free > build_cfg.frame_words) limit_free = build_cfg.frame_words;
+
+      // A group's credit is what it took before its round and one word more
+      for (int r = 0, k = 0; r < 7 && found; r++) begin
+        model_try(limit_free, 0);
+        for (int j = 0; j < group[r]; j++, k++) begin
+          int e = members[k];
+          longint earlier = 0;
+          for (int i = 0; i < r; i++) earlier += m_round_words[e][i];
+          if (m_round_words[e][r] < 2) found = 0;
+          cfg_mem[e].max_rate = CREDIT_W'(earlier + 1);
+          cfg_mem[e].max_bucket = cfg_mem[e].max_rate;
+        end
+      end
+      if (!found) continue;
+      model_try(limit_free, 0);
+      if (!(m_class_rounds[0] == 7 && m_late_rounds == 4 && m_class_fill[0])) continue;
+      found_count++;
+      if (m_late_reads > best_reads) begin
+        best_reads = m_late_reads;
+        best_cfg = cfg_mem;
+        best_free = limit_free;
+      end
+    end
+    cfg_mem = best_cfg;
+    limit_free = best_free;
+  endfunction
+
+  // Of up to eight free word counts, the first whose trial build takes the
+  // quiet ONU's refusal or the even class's fill pass. Pass 1 takes the same
+  // words from each, as long as it has them all.
+  function automatic int aim_free(input int free_start, input int records_start);
+    longint used;
+    model_try(free_start, records_start);
+    used = free_start - m_pass1_free;
+    for (int k = 0; k < 8; k++) begin
+      int candidate;
+      if (quiet_burst > 1) candidate = int'(used) + pick(1, quiet_burst - 1);
+      else candidate = int'(used) + even_size * pick(1, 64) + 1;
+      model_try(candidate, records_start);
+      if (quiet_burst > 1 && tried.refused_bursts > seen.refused_bursts) return candidate;
+      if (even_size > 0 && tried.fill_passes > seen.fill_passes) return candidate;
+    end
+    return free_start;
   endfunction
 
   // The non-assured class reports small queues only, so its share pass can
@@ -775,6 +894,78 @@ module rbl_dba_pass_tb
         rep_mem[e].valid = 1'b1;
         rep_mem[e].occupancy = OCC_W'(pick(1, 38400 / NUM_ALLOC));
         rep_mem[e].grant_ref = state_mem[e].grant_count;
+      end
+    end
+  endfunction
+
+  // The non-assured class holds the first few entries of the table alone,
+  // with equal weights, cleared remainders and a fixed word a map, so that
+  // pass 1 makes their records before the record limit. With one word over a
+  // multiple of their number, the first round leaves that word and the next
+  // two rounds want none, so the fill pass takes it.
+  int even_size;
+
+  function automatic void even_class();
+    int weight = pick(1, 255);
+    even_size = pick(4, 8);
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      config_t c = cfg_mem[e];
+      if (e < even_size) begin
+        c.enable = 1'b1;
+        c.reporting = 1'b0;
+        c.surplus_class = CLASS_NA;
+        c.weight = WEIGHT_W'(weight);
+        c.fixed_words = GRANT_W'(1);
+        c.service_interval = '0;
+        c.assured_rate = '0;
+        c.assured_bucket = '0;
+        c.max_rate = 16'hFFFF;
+        c.max_bucket = 16'hFFFF;
+        onu_mem[c.onu].enabled = 1'b1;
+        onu_mem[c.onu].low_power = 1'b0;
+        new_mem[e] = 1'b1;
+      end else if (c.surplus_class == CLASS_NA) begin
+        c.surplus_class = surplus_class_e'(pick(2, NUM_CLASSES));
+        new_mem[e] = 1'b1;
+      end
+      cfg_mem[e] = c;
+    end
+  endfunction
+
+  // One ONU has nothing due in pass 1, so it makes no record there and its
+  // burst cost stands in the reserve of the non-assured class, where one of
+  // its entries goes. Capacity aimed below that cost refuses the entry.
+  int quiet_burst;
+
+  function automatic void quiet_onu();
+    int chosen = pick(0, NUM_ALLOC - 1);
+    int u = int'(cfg_mem[chosen].onu);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (build_cfg.overhead[p] > build_cfg.overhead[onu_mem[u].profile]) onu_mem[u].profile = PROFILE_W'(p);
+    end
+    quiet_burst = int'(build_cfg.overhead[onu_mem[u].profile]);
+    onu_mem[u].enabled = 1'b1;
+    onu_mem[u].low_power = 1'b0;
+    onu_mem[u].fwi = 1'b0;
+    onu_mem[u].ploamu = 1'b0;
+    for (int e = 0; e < NUM_ALLOC; e++) begin
+      config_t c = cfg_mem[e];
+      if (int'(c.onu) != u) continue;
+      c.fixed_words = '0;
+      c.assured_rate = '0;
+      c.assured_bucket = '0;
+      c.dbru_period = '0;
+      if (e == chosen) begin
+        c.enable = 1'b1;
+        c.reporting = 1'b0;
+        c.surplus_class = CLASS_NA;
+        c.weight = WEIGHT_W'(pick(1, 255));
+        c.max_rate = 16'hFFFF;
+        c.max_bucket = 16'hFFFF;
+      end
+      if (c != cfg_mem[e]) begin
+        cfg_mem[e] = c;
+        new_mem[e] = 1'b1;
       end
     end
   endfunction
@@ -818,6 +1009,7 @@ module rbl_dba_pass_tb
   int surplus_cycles_worst;
   int build_cycles_worst;
   int late_rounds_worst;
+  int late_reads_worst;
   int seen_late_round_builds;
   int seen_round_limit_builds;
   int seen_long_limit_builds;
@@ -839,13 +1031,14 @@ module rbl_dba_pass_tb
     int surplus_cycles;
     int gap;
 
-    free_start = build_cfg.frame_words;
+    free_start = limit_build ? limit_free : build_cfg.frame_words;
     if (!limit_build && chance(30)) free_start = pick(0, free_start);
     records_start = 0;
     if (mix == MIX_RECORDS) records_start = pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
-    else if (limit_build) records_start = MAP_RECORDS - 4;
-    else if (mix == MIX_BUDGET && build_number % 2 == 1) records_start = MAP_RECORDS;
-    else if (chance(20)) records_start = pick(0, 8);
+    else if (mix == MIX_BUDGET && !limit_build && build_number % 2 == 1) records_start = MAP_RECORDS;
+    else if (!limit_build && chance(20)) records_start = pick(0, 8);
+    if (even_size > 0 && records_start > MAP_RECORDS - even_size) records_start = MAP_RECORDS - even_size;
+    if (quiet_burst > 1 || even_size > 0) free_start = aim_free(free_start, records_start);
 
     // The model starts from the tables as they are now
     m_cfg   = cfg_mem;
@@ -925,18 +1118,20 @@ module rbl_dba_pass_tb
               m_surplus_reads
               ));
     end
-    seen_shortfalls += m_shortfalls;
-    seen_cuts += m_cuts;
+    seen.shortfalls += m_shortfalls;
+    seen.cuts += m_cuts;
 
     if (m_late_rounds > 0) seen_late_round_builds++;
     if (m_late_rounds > late_rounds_worst) late_rounds_worst = m_late_rounds;
     if (m_late_rounds == 4) seen_round_limit_builds++;
-    if (limit_build && m_late_rounds == 4 && m_class_rounds[0] == 7) begin
-      bit others_full = 1;
-      for (int c = 1; c < NUM_CLASSES; c++) begin
-        if (m_class_rounds[c] != 3 || !m_class_fill[c]) others_full = 0;
-      end
-      if (others_full) seen_long_limit_builds++;
+    if (m_late_reads > late_reads_worst) late_reads_worst = m_late_reads;
+
+    // The rounds after the third read a quarter of the records a round or
+    // more. The classes after the long one cannot run their rounds as well,
+    // because its fill pass gives its light entries the capacity left.
+    if (limit_build && m_late_rounds == 4 && m_class_rounds[0] == 7 && m_class_fill[0]
+        && m_late_reads >= (NUM_ALLOC < MAP_RECORDS ? NUM_ALLOC : MAP_RECORDS)) begin
+      seen_long_limit_builds++;
     end
 
     if (pass1_cycles > pass1_cycles_worst) pass1_cycles_worst = pass1_cycles;
@@ -997,6 +1192,10 @@ module rbl_dba_pass_tb
       stand_in_layout();
       change_between_builds();
       if (mix == MIX_RANDOM && chance(30)) light_class();
+      quiet_burst = 0;
+      even_size = 0;
+      if (mix == MIX_RANDOM && chance(30)) quiet_onu();
+      if (mix == MIX_RECORDS && chance(30)) even_class();
       build_number++;
     end
 
@@ -1005,51 +1204,68 @@ module rbl_dba_pass_tb
     metric("pass1_cycles_worst", $sformatf("%0d", pass1_cycles_worst));
     metric("surplus_cycles_worst", $sformatf("%0d", surplus_cycles_worst));
     metric("pass_cycles_worst", $sformatf("%0d", build_cycles_worst));
-    metric("share_passes", $sformatf("%0d", seen_share_passes));
-    metric("extra_share_rounds", $sformatf("%0d", seen_extra_rounds));
+    metric("share_passes", $sformatf("%0d", seen.share_passes));
+    metric("extra_share_rounds", $sformatf("%0d", seen.extra_rounds));
     metric("builds_with_round_after_third", $sformatf("%0d", seen_late_round_builds));
     metric("rounds_after_third_worst", $sformatf("%0d", late_rounds_worst));
     metric("builds_at_round_limit", $sformatf("%0d", seen_round_limit_builds));
+    metric("late_round_reads_worst", $sformatf("%0d", late_reads_worst));
     metric("long_list_limit_builds", $sformatf("%0d", seen_long_limit_builds));
-    metric("record_room_caps", $sformatf("%0d", seen_room_caps));
-    metric("fill_passes", $sformatf("%0d", seen_fill_passes));
-    metric("fills_ruled_out", $sformatf("%0d", seen_fills_ruled_out));
-    metric("surplus_grants", $sformatf("%0d", seen_surplus_grants));
-    metric("surplus_records", $sformatf("%0d", seen_surplus_records));
-    metric("report_clears", $sformatf("%0d", seen_report_clears));
-    metric("new_config_resets", $sformatf("%0d", seen_new_resets));
-    metric("record_limit_hits", $sformatf("%0d", seen_records_full));
-    metric("fixed_words_capped", $sformatf("%0d", seen_lim_caps));
-    metric("shortfalls", $sformatf("%0d", seen_shortfalls));
-    metric("reserved_shares", $sformatf("%0d", seen_reserved_shares));
-    metric("record_cuts", $sformatf("%0d", seen_cuts));
-    metric("least_wants", $sformatf("%0d", seen_least_wants));
-    metric("hold_cuts", $sformatf("%0d", seen_hold_cuts));
-    metric("hold_cuts_to_zero", $sformatf("%0d", seen_hold_zeros));
-    metric("remainder_carries", $sformatf("%0d", seen_carries));
-    metric("carries_after_grant", $sformatf("%0d", seen_partial_carries));
+    metric("record_room_caps", $sformatf("%0d", seen.room_caps));
+    metric("fill_passes", $sformatf("%0d", seen.fill_passes));
+    metric("fills_ruled_out", $sformatf("%0d", seen.fills_ruled_out));
+    metric("surplus_grants", $sformatf("%0d", seen.surplus_grants));
+    metric("surplus_records", $sformatf("%0d", seen.surplus_records));
+    metric("report_clears", $sformatf("%0d", seen.report_clears));
+    metric("new_config_resets", $sformatf("%0d", seen.new_resets));
+    metric("record_limit_hits", $sformatf("%0d", seen.records_full));
+    metric("fixed_words_capped", $sformatf("%0d", seen.lim_caps));
+    metric("shortfalls", $sformatf("%0d", seen.shortfalls));
+    metric("reserved_shares", $sformatf("%0d", seen.reserved_shares));
+    metric("record_cuts", $sformatf("%0d", seen.cuts));
+    metric("least_wants", $sformatf("%0d", seen.least_wants));
+    metric("hold_cuts", $sformatf("%0d", seen.hold_cuts));
+    metric("hold_cuts_to_zero", $sformatf("%0d", seen.hold_zeros));
+    metric("remainder_carries", $sformatf("%0d", seen.carries));
+    metric("carries_after_grant", $sformatf("%0d", seen.partial_carries));
+    metric("refused_for_record", $sformatf("%0d", seen.refused_records));
+    metric("refused_for_burst", $sformatf("%0d", seen.refused_bursts));
+    metric("start_points_at_refused", $sformatf("%0d", seen.refused_starts));
+    metric("start_points_moved_on", $sformatf("%0d", seen.moved_starts));
 
     // Each test must reach what it is about
-    if (seen_share_passes == 0 || seen_surplus_grants == 0) tb_fail("no surplus grant made");
-    if (mix != MIX_BUDGET && seen_reserved_shares == 0) tb_fail("no share with a burst reserve");
-    if (seen_new_resets == 0) tb_fail("no config reset");
-    if (mix != MIX_BUDGET && seen_report_clears == 0) tb_fail("no report cleared");
-    if (mix == MIX_RECORDS && seen_records_full == 0) tb_fail("record limit never reached");
+    if (seen.share_passes == 0 || seen.surplus_grants == 0) tb_fail("no surplus grant made");
+    if (mix != MIX_BUDGET && seen.reserved_shares == 0) tb_fail("no share with a burst reserve");
+    if (seen.new_resets == 0) tb_fail("no config reset");
+    if (mix != MIX_BUDGET && seen.report_clears == 0) tb_fail("no report cleared");
+    if (mix == MIX_RECORDS && seen.records_full == 0) tb_fail("record limit never reached");
     // Under saturation the later share rounds mostly leave no word for the
-    // fill pass, while cut records keep entries listed to the end
-    if ((mix == MIX_RECORDS || mix == MIX_BUDGET) && seen_fill_passes == 0) tb_fail("no fill pass");
-    if (mix == MIX_SATURATE && seen_room_caps == 0) tb_fail("no share held to the record size");
-    if (mix == MIX_SATURATE && seen_extra_rounds == 0) tb_fail("no second share round");
+    // fill pass, so the even class and the long class aim at it
+    if ((mix == MIX_RECORDS || mix == MIX_BUDGET) && seen.fill_passes == 0) tb_fail("no fill pass");
+
+    // The record limit refuses entries, which leave the list before another
+    // pass, and moves start points to them. Where pass 1 fills the records,
+    // the quiet ONU's entry is refused a record before its burst cost counts.
+    if (mix == MIX_RECORDS && seen.refused_records == 0) tb_fail("no entry refused a record before another pass");
+    if ((mix == MIX_RECORDS || mix == MIX_BUDGET) && seen.moved_starts == 0) begin
+      tb_fail("no start point moved to a refused entry");
+    end
+    if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen.refused_bursts == 0) begin
+      tb_fail("no entry refused for its burst cost before another pass");
+    end
+    if (mix == MIX_SATURATE && seen.room_caps == 0) tb_fail("no share held to the record size");
+    if (mix == MIX_SATURATE && seen.extra_rounds == 0) tb_fail("no second share round");
 
     // With more entries than records, pass 1 mostly fills the map and the
     // record limit keeps the light class eligible, so only the smaller
     // builds must see it skip its fill pass.
-    if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen_fills_ruled_out == 0) begin
+    if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen.fills_ruled_out == 0) begin
       tb_fail("no fill pass ruled out by met demand");
     end
-    // With the record count full every entry is refused and stays listed, so
-    // each class reads all its entries in three rounds and the fill pass, at
-    // one config read every other cycle. The round limit adds four rounds.
+    // A refused entry leaves the list, so only entries with a record go on
+    // past the first round. The long class's eight passes over its list,
+    // after every class's first round, read four entries a table entry, at
+    // one config read every other cycle.
     if (mix == MIX_BUDGET && surplus_cycles_worst < 8 * NUM_ALLOC) begin
       tb_fail($sformatf("budget test ran only %0d surplus cycles", surplus_cycles_worst));
     end
