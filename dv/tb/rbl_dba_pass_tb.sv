@@ -276,315 +276,320 @@ module rbl_dba_pass_tb
     return longint'(build_cfg.overhead[onu_mem[u].profile]) + (onu_mem[u].ploamu ? build_cfg.ploamu_words : 0);
   endfunction
 
-  function automatic void model_build(input int free_start, input int records_start);
-    longint free = free_start;
-    int records = records_start;
-    bit onu_seen[NUM_ONU];
-    bit onu_record[NUM_ONU];
-    longint weight_sum[NUM_CLASSES];
-    longint reserve[NUM_CLASSES];
-    bit reserve_counts[NUM_CLASSES][NUM_ONU];
-    longint dbru_words = build_cfg.dbru_words;
-    longint ploamu_words = build_cfg.ploamu_words;
+  // The open simulator copies a module function into every place that calls
+  // it, and the model runs for trial builds as well, so it is a method, which
+  // it compiles once
+  class pass_model;
+    static function void build(input int free_start, input int records_start);
+      longint free = free_start;
+      int records = records_start;
+      bit onu_seen[NUM_ONU];
+      bit onu_record[NUM_ONU];
+      longint weight_sum[NUM_CLASSES];
+      longint reserve[NUM_CLASSES];
+      bit reserve_counts[NUM_CLASSES][NUM_ONU];
+      longint dbru_words = build_cfg.dbru_words;
+      longint ploamu_words = build_cfg.ploamu_words;
 
-    m_shortfalls = 0;
-    m_cuts = 0;
-    m_surplus_reads = 0;
-    m_late_rounds = 0;
-    m_late_reads = 0;
-    foreach (m_round_words[e, r]) m_round_words[e][r] = 0;
-    foreach (m_class_rounds[c]) begin
-      m_class_rounds[c] = 0;
-      m_class_fill[c]   = 0;
-    end
-    foreach (onu_seen[u]) begin
-      onu_seen[u]   = 0;
-      onu_record[u] = 0;
-    end
-    foreach (weight_sum[c]) weight_sum[c] = 0;
-
-    // Pass 1
-    for (int e = 0; e < NUM_ALLOC; e++) begin
-      config_t c = m_cfg[e];
-      onu_state_t o = onu_mem[c.onu];
-      state_t s = m_state[e];
-      longint ac, mc, demand, used, fixed_cost, lim, avail, wf, gf, ga, wfc, wa;
-      bit fixed_due, dbru_due, first, wanted, need, fits, made, cut;
-
-      if (!m_active(e)) continue;
-
-      if (m_new[e]) begin
-        s.assured_credit = 0;
-        s.max_credit = 0;
-        s.share_rem = 0;
-        s.si_phase = 0;
-        s.dbru_phase = 0;
-        m_new[e] = 0;
-        seen.new_resets++;
+      m_shortfalls = 0;
+      m_cuts = 0;
+      m_surplus_reads = 0;
+      m_late_rounds = 0;
+      m_late_reads = 0;
+      foreach (m_round_words[e, r]) m_round_words[e][r] = 0;
+      foreach (m_class_rounds[c]) begin
+        m_class_rounds[c] = 0;
+        m_class_fill[c]   = 0;
       end
+      foreach (onu_seen[u]) begin
+        onu_seen[u]   = 0;
+        onu_record[u] = 0;
+      end
+      foreach (weight_sum[c]) weight_sum[c] = 0;
 
-      ac = min2(longint'(s.assured_credit) + c.assured_rate, c.assured_bucket);
-      mc = min2(longint'(s.max_credit) + c.max_rate, c.max_bucket);
+      // Pass 1
+      for (int e = 0; e < NUM_ALLOC; e++) begin
+        config_t c = m_cfg[e];
+        onu_state_t o = onu_mem[c.onu];
+        state_t s = m_state[e];
+        longint ac, mc, demand, used, fixed_cost, lim, avail, wf, gf, ga, wfc, wa;
+        bit fixed_due, dbru_due, first, wanted, need, fits, made, cut;
 
-      fixed_due = s.si_phase == 0;
-      dbru_due = c.dbru_period != 0 && s.dbru_phase == 0;
-      s.si_phase = int'(s.si_phase) + 1 >= int'(c.service_interval) + 1 ? 0 : s.si_phase + 1;
-      s.dbru_phase = int'(s.dbru_phase) + 1 >= int'(c.dbru_period) ? 0 : s.dbru_phase + 1;
+        if (!m_active(e)) continue;
 
-      if (!c.reporting) begin
-        demand = (64'd1 << 24) - 1;
-      end else if (!m_rep[e].valid) begin
-        demand = 0;
-      end else begin
-        used = (longint'(s.grant_count) - longint'(m_rep[e].grant_ref)) & G_MASK;
-        if (used >= m_rep[e].occupancy) begin
-          m_rep[e].valid = 0;
+        if (m_new[e]) begin
+          s.assured_credit = 0;
+          s.max_credit = 0;
+          s.share_rem = 0;
+          s.si_phase = 0;
+          s.dbru_phase = 0;
+          m_new[e] = 0;
+          seen.new_resets++;
+        end
+
+        ac = min2(longint'(s.assured_credit) + c.assured_rate, c.assured_bucket);
+        mc = min2(longint'(s.max_credit) + c.max_rate, c.max_bucket);
+
+        fixed_due = s.si_phase == 0;
+        dbru_due = c.dbru_period != 0 && s.dbru_phase == 0;
+        s.si_phase = int'(s.si_phase) + 1 >= int'(c.service_interval) + 1 ? 0 : s.si_phase + 1;
+        s.dbru_phase = int'(s.dbru_phase) + 1 >= int'(c.dbru_period) ? 0 : s.dbru_phase + 1;
+
+        if (!c.reporting) begin
+          demand = (64'd1 << 24) - 1;
+        end else if (!m_rep[e].valid) begin
           demand = 0;
-          seen.report_clears++;
         end else begin
-          demand = longint'(m_rep[e].occupancy) - used;
-        end
-      end
-
-      first = !onu_seen[c.onu];
-      onu_seen[c.onu] = 1;
-      wanted = dbru_due || (first && (o.ploamu || o.fwi));
-      fixed_cost = dbru_due ? dbru_words : 0;
-      if (!onu_record[c.onu]) begin
-        fixed_cost += build_cfg.overhead[o.profile] + (o.ploamu ? ploamu_words : 0);
-      end
-
-      lim = GRANT_MAX - (dbru_due ? dbru_words : 0);
-      avail = free - fixed_cost;
-      fits = fixed_cost <= free;
-      wf = fixed_due ? c.fixed_words : 0;
-      if (!fits || o.low_power) begin
-        gf = 0;
-        ga = 0;
-      end else begin
-        gf = min2(min2(wf, avail), lim);
-        ga = min2(min2(demand - min2(demand, gf), ac), min2(avail - gf, lim - gf));
-      end
-      if (wf > lim) seen.lim_caps++;
-
-      // What the entry was owed, for the shortfall
-      wa  = min2(demand - min2(demand, wf), ac);
-      wfc = min2(wf, lim);
-      wa  = min2(wa, lim - wfc);
-      if (!o.low_power && gf + ga < wfc + wa) m_shortfalls++;
-
-      need = wanted || gf + ga > 0;
-      made = need && fits && records < MAP_RECORDS;
-      cut  = need && records >= MAP_RECORDS;
-      if (cut) begin
-        m_cuts++;
-        seen.records_full++;
-      end
-      if (!made) begin
-        gf = 0;
-        ga = 0;
-      end
-
-      s.payload = 0;
-      s.has_record = 0;
-      s.dbru_due = 0;
-      if (made) begin
-        free -= fixed_cost + gf + ga;
-        records++;
-        onu_record[c.onu] = 1;
-        s.payload = GRANT_W'(gf + ga);
-        s.has_record = 1;
-        s.dbru_due = dbru_due;
-        ac -= ga;
-        mc -= min2(mc, gf + ga);
-      end
-      demand = demand - min2(demand, gf) - ga;
-      s.assured_credit = CREDIT_W'(ac);
-      s.max_credit = CREDIT_W'(mc);
-      s.demand = OCC_W'(demand);
-      m_state[e] = s;
-
-      if (!o.low_power && c.surplus_class != CLASS_NONE && c.weight != 0 && demand > 0 && mc > 0)
-      begin
-        weight_sum[int'(c.surplus_class)-1] += c.weight;
-      end
-    end
-
-    // Burst reserve of each class after pass 1: every ONU with an eligible
-    // entry of the class and no record, once. An ONU's first surplus record
-    // takes its cost out again, in every class that counts it.
-    foreach (reserve[c]) reserve[c] = 0;
-    for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
-      for (int u = 0; u < NUM_ONU; u++) begin
-        reserve_counts[cls-1][u] = 0;
-        for (int e = 0; e < NUM_ALLOC; e++) begin
-          if (!reserve_counts[cls-1][u] && int'(m_cfg[e].onu) == u && !onu_record[u] && m_eligible(e, cls))
-          begin
-            reserve[cls-1] += burst_cost(u);
-            reserve_counts[cls-1][u] = 1;
-          end
-        end
-      end
-    end
-
-    m_pass1_free = free;
-
-    // Surplus, one class after the other: a share round over the class's
-    // eligible entries, more rounds over the entries that can still take
-    // words, then the fill pass over what the last round listed
-    for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
-      longint share;
-      int list[$];
-      int next_list[$];
-      int eligible_count;
-      longint list_weight;
-      bit demand_met = 0;
-      bit capped;
-      bit fill = 0;
-      int first_refused;
-      int refused_records;
-      int refused_bursts;
-      if (weight_sum[cls-1] == 0) continue;
-      share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
-      if (reserve[cls-1] > 0) seen.reserved_shares++;
-
-      // First round from the start point
-      list.delete();
-      for (int k = 0; k < NUM_ALLOC; k++) begin
-        int e = (m_start[cls-1] + k) % NUM_ALLOC;
-        if (m_eligible(e, cls)) list.push_back(e);
-      end
-      eligible_count = list.size();
-      first_refused = -1;
-
-      for (int round = 0; round < 8; round++) begin
-        if (round > 0) begin
-          if (!(free > 0 && list.size() > 0)) begin
-            if (free > 0 && demand_met) seen.fills_ruled_out++;
-            break;
-          end
-          if (round >= 3 && !(capped && m_late_rounds < 4)) fill = 1;
-          // The refused entries are missed only by a pass that follows
-          seen.refused_records += refused_records;
-          seen.refused_bursts += refused_bursts;
-          if (fill) begin
-            seen.fill_passes++;
-            m_class_fill[cls-1] = 1;
+          used = (longint'(s.grant_count) - longint'(m_rep[e].grant_ref)) & G_MASK;
+          if (used >= m_rep[e].occupancy) begin
+            m_rep[e].valid = 0;
+            demand = 0;
+            seen.report_clears++;
           end else begin
-            share = (free << 16) / list_weight;
-            seen.extra_rounds++;
-            if (round >= 3) m_late_rounds++;
+            demand = longint'(m_rep[e].occupancy) - used;
           end
-        end else begin
-          seen.share_passes++;
         end
-        if (!fill) m_class_rounds[cls-1]++;
-        m_surplus_reads += list.size();
-        if (round >= 3 && !fill) m_late_reads += list.size();
-        next_list.delete();
-        list_weight = 0;
-        capped = 0;
-        refused_records = 0;
-        refused_bursts = 0;
-        foreach (list[k]) begin
-          int e = list[k];
-          config_t c = m_cfg[e];
-          state_t s = m_state[e];
-          longint q, want, lim, fixed_cost, uncut, cap, g;
-          bit no_record, no_burst;
-          if (!fill) begin
-            q = longint'(c.weight) * share + s.share_rem;
-            want = q >> 16;
-            if (round == 0 && want == 0) begin
-              want = 1;
-              seen.least_wants++;
+
+        first = !onu_seen[c.onu];
+        onu_seen[c.onu] = 1;
+        wanted = dbru_due || (first && (o.ploamu || o.fwi));
+        fixed_cost = dbru_due ? dbru_words : 0;
+        if (!onu_record[c.onu]) begin
+          fixed_cost += build_cfg.overhead[o.profile] + (o.ploamu ? ploamu_words : 0);
+        end
+
+        lim = GRANT_MAX - (dbru_due ? dbru_words : 0);
+        avail = free - fixed_cost;
+        fits = fixed_cost <= free;
+        wf = fixed_due ? c.fixed_words : 0;
+        if (!fits || o.low_power) begin
+          gf = 0;
+          ga = 0;
+        end else begin
+          gf = min2(min2(wf, avail), lim);
+          ga = min2(min2(demand - min2(demand, gf), ac), min2(avail - gf, lim - gf));
+        end
+        if (wf > lim) seen.lim_caps++;
+
+        // What the entry was owed, for the shortfall
+        wa  = min2(demand - min2(demand, wf), ac);
+        wfc = min2(wf, lim);
+        wa  = min2(wa, lim - wfc);
+        if (!o.low_power && gf + ga < wfc + wa) m_shortfalls++;
+
+        need = wanted || gf + ga > 0;
+        made = need && fits && records < MAP_RECORDS;
+        cut  = need && records >= MAP_RECORDS;
+        if (cut) begin
+          m_cuts++;
+          seen.records_full++;
+        end
+        if (!made) begin
+          gf = 0;
+          ga = 0;
+        end
+
+        s.payload = 0;
+        s.has_record = 0;
+        s.dbru_due = 0;
+        if (made) begin
+          free -= fixed_cost + gf + ga;
+          records++;
+          onu_record[c.onu] = 1;
+          s.payload = GRANT_W'(gf + ga);
+          s.has_record = 1;
+          s.dbru_due = dbru_due;
+          ac -= ga;
+          mc -= min2(mc, gf + ga);
+        end
+        demand = demand - min2(demand, gf) - ga;
+        s.assured_credit = CREDIT_W'(ac);
+        s.max_credit = CREDIT_W'(mc);
+        s.demand = OCC_W'(demand);
+        m_state[e] = s;
+
+        if (!o.low_power && c.surplus_class != CLASS_NONE && c.weight != 0 && demand > 0 && mc > 0)
+        begin
+          weight_sum[int'(c.surplus_class)-1] += c.weight;
+        end
+      end
+
+      // Burst reserve of each class after pass 1: every ONU with an eligible
+      // entry of the class and no record, once. An ONU's first surplus record
+      // takes its cost out again, in every class that counts it.
+      foreach (reserve[c]) reserve[c] = 0;
+      for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
+        for (int u = 0; u < NUM_ONU; u++) begin
+          reserve_counts[cls-1][u] = 0;
+          for (int e = 0; e < NUM_ALLOC; e++) begin
+            if (!reserve_counts[cls-1][u] && int'(m_cfg[e].onu) == u && !onu_record[u] && m_eligible(e, cls))
+            begin
+              reserve[cls-1] += burst_cost(u);
+              reserve_counts[cls-1][u] = 1;
+            end
+          end
+        end
+      end
+
+      m_pass1_free = free;
+
+      // Surplus, one class after the other: a share round over the class's
+      // eligible entries, more rounds over the entries that can still take
+      // words, then the fill pass over what the last round listed
+      for (int cls = 1; cls <= NUM_CLASSES; cls++) begin
+        longint share;
+        int list[$];
+        int next_list[$];
+        int eligible_count;
+        longint list_weight;
+        bit demand_met = 0;
+        bit capped;
+        bit fill = 0;
+        int first_refused;
+        int refused_records;
+        int refused_bursts;
+        if (weight_sum[cls-1] == 0) continue;
+        share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
+        if (reserve[cls-1] > 0) seen.reserved_shares++;
+
+        // First round from the start point
+        list.delete();
+        for (int k = 0; k < NUM_ALLOC; k++) begin
+          int e = (m_start[cls-1] + k) % NUM_ALLOC;
+          if (m_eligible(e, cls)) list.push_back(e);
+        end
+        eligible_count = list.size();
+        first_refused = -1;
+
+        for (int round = 0; round < 8; round++) begin
+          if (round > 0) begin
+            if (!(free > 0 && list.size() > 0)) begin
+              if (free > 0 && demand_met) seen.fills_ruled_out++;
+              break;
+            end
+            if (round >= 3 && !(capped && m_late_rounds < 4)) fill = 1;
+            // The refused entries are missed only by a pass that follows
+            seen.refused_records += refused_records;
+            seen.refused_bursts += refused_bursts;
+            if (fill) begin
+              seen.fill_passes++;
+              m_class_fill[cls-1] = 1;
+            end else begin
+              share = (free << 16) / list_weight;
+              seen.extra_rounds++;
+              if (round >= 3) m_late_rounds++;
             end
           end else begin
-            want = s.demand;
+            seen.share_passes++;
           end
-          lim = GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload;
-          fixed_cost = 0;
-          if (!s.has_record && !onu_record[c.onu]) fixed_cost = burst_cost(c.onu);
+          if (!fill) m_class_rounds[cls-1]++;
+          m_surplus_reads += list.size();
+          if (round >= 3 && !fill) m_late_reads += list.size();
+          next_list.delete();
+          list_weight = 0;
+          capped = 0;
+          refused_records = 0;
+          refused_bursts = 0;
+          foreach (list[k]) begin
+            int e = list[k];
+            config_t c = m_cfg[e];
+            state_t s = m_state[e];
+            longint q, want, lim, fixed_cost, uncut, cap, g;
+            bit no_record, no_burst;
+            if (!fill) begin
+              q = longint'(c.weight) * share + s.share_rem;
+              want = q >> 16;
+              if (round == 0 && want == 0) begin
+                want = 1;
+                seen.least_wants++;
+              end
+            end else begin
+              want = s.demand;
+            end
+            lim = GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload;
+            fixed_cost = 0;
+            if (!s.has_record && !onu_record[c.onu]) fixed_cost = burst_cost(c.onu);
 
-          // Neither refusal can lift later in the map, so the entry leaves the list
-          no_record = !s.has_record && records >= MAP_RECORDS;
-          no_burst = fixed_cost > free;
+            // Neither refusal can lift later in the map, so the entry leaves the list
+            no_record = !s.has_record && records >= MAP_RECORDS;
+            no_burst = fixed_cost > free;
 
-          // The first round holds the class's reserve as it stands and a
-          // word for each entry still to visit
-          uncut = min2(min2(want, s.demand), min2(s.max_credit, lim));
-          if (round == 0) cap = free - reserve[cls-1] - (eligible_count - 1 - k);
-          else cap = free - fixed_cost;
-          if (cap < 0) cap = 0;
-          g = fixed_cost > free ? 0 : min2(uncut, cap);
-          if (round == 0 && fixed_cost <= free && g < min2(uncut, free - fixed_cost)) begin
-            seen.hold_cuts++;
-            if (g == 0) seen.hold_zeros++;
-          end
+            // The first round holds the class's reserve as it stands and a
+            // word for each entry still to visit
+            uncut = min2(min2(want, s.demand), min2(s.max_credit, lim));
+            if (round == 0) cap = free - reserve[cls-1] - (eligible_count - 1 - k);
+            else cap = free - fixed_cost;
+            if (cap < 0) cap = 0;
+            g = fixed_cost > free ? 0 : min2(uncut, cap);
+            if (round == 0 && fixed_cost <= free && g < min2(uncut, free - fixed_cost)) begin
+              seen.hold_cuts++;
+              if (g == 0) seen.hold_zeros++;
+            end
 
-          // What capacity held back from a share of a word or more is
-          // carried, a record refused is not
-          if (!fill) begin
-            s.share_rem = g < uncut && q >= 65536 ? REM_W'(16'hFFFF) : REM_W'(q & 16'hFFFF);
-            if (g < uncut && q >= 65536) seen.carries++;
-            if (g < uncut && q >= 65536 && g > 0) seen.partial_carries++;
-          end
+            // What capacity held back from a share of a word or more is
+            // carried, a record refused is not
+            if (!fill) begin
+              s.share_rem = g < uncut && q >= 65536 ? REM_W'(16'hFFFF) : REM_W'(q & 16'hFFFF);
+              if (g < uncut && q >= 65536) seen.carries++;
+              if (g < uncut && q >= 65536 && g > 0) seen.partial_carries++;
+            end
 
-          if (g > 0 && !s.has_record && records >= MAP_RECORDS) begin
-            m_cuts++;
-            seen.records_full++;
-            g = 0;
-          end
-          if (g > 0) begin
-            // Demand met with credit to spare takes the entry off the list
-            if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
-            if (!fill && g == lim && g < s.demand && g < s.max_credit) seen.room_caps++;
-            if (!fill && g < want && (s.demand < want || s.max_credit < want || lim < want)) capped = 1;
-            seen.surplus_grants++;
-            if (!fill) m_round_words[e][round] = int'(g);
-            s.payload = GRANT_W'(s.payload + g);
-            free -= fixed_cost + g;
-            s.max_credit = CREDIT_W'(s.max_credit - g);
-            s.demand = OCC_W'(s.demand - g);
-            if (!onu_record[c.onu]) begin
-              for (int r = 0; r < NUM_CLASSES; r++) begin
-                if (reserve_counts[r][c.onu]) reserve[r] -= burst_cost(c.onu);
-                reserve_counts[r][c.onu] = 0;
+            if (g > 0 && !s.has_record && records >= MAP_RECORDS) begin
+              m_cuts++;
+              seen.records_full++;
+              g = 0;
+            end
+            if (g > 0) begin
+              // Demand met with credit to spare takes the entry off the list
+              if (!fill && g == s.demand && g < s.max_credit) demand_met = 1;
+              if (!fill && g == lim && g < s.demand && g < s.max_credit) seen.room_caps++;
+              if (!fill && g < want && (s.demand < want || s.max_credit < want || lim < want)) capped = 1;
+              seen.surplus_grants++;
+              if (!fill) m_round_words[e][round] = int'(g);
+              s.payload = GRANT_W'(s.payload + g);
+              free -= fixed_cost + g;
+              s.max_credit = CREDIT_W'(s.max_credit - g);
+              s.demand = OCC_W'(s.demand - g);
+              if (!onu_record[c.onu]) begin
+                for (int r = 0; r < NUM_CLASSES; r++) begin
+                  if (reserve_counts[r][c.onu]) reserve[r] -= burst_cost(c.onu);
+                  reserve_counts[r][c.onu] = 0;
+                end
+              end
+              if (!s.has_record) begin
+                s.has_record = 1;
+                records++;
+                onu_record[c.onu] = 1;
+                seen.surplus_records++;
               end
             end
-            if (!s.has_record) begin
-              s.has_record = 1;
-              records++;
-              onu_record[c.onu] = 1;
-              seen.surplus_records++;
+            m_state[e] = s;
+            if (fill) continue;
+            if (no_record) begin
+              refused_records++;
+              if (round == 0 && first_refused < 0) first_refused = e;
+            end else if (no_burst) begin
+              refused_bursts++;
+            end else if (s.demand > 0 && s.max_credit > 0
+                         && GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload > 0) begin
+              next_list.push_back(e);
+              list_weight += c.weight;
             end
           end
-          m_state[e] = s;
-          if (fill) continue;
-          if (no_record) begin
-            refused_records++;
-            if (round == 0 && first_refused < 0) first_refused = e;
-          end else if (no_burst) begin
-            refused_bursts++;
-          end else if (s.demand > 0 && s.max_credit > 0
-                       && GRANT_MAX - (s.dbru_due ? dbru_words : 0) - s.payload > 0) begin
-            next_list.push_back(e);
-            list_weight += c.weight;
-          end
-        end
 
-        // The start point moves to the first entry refused a record, else one
-        // past the first entry visited
-        if (round == 0) begin
-          m_start[cls-1] = first_refused >= 0 ? first_refused : (list[0] + 1) % NUM_ALLOC;
-          if (first_refused >= 0) seen.refused_starts++;
-          if (first_refused >= 0 && first_refused != (list[0] + 1) % NUM_ALLOC) seen.moved_starts++;
+          // The start point moves to the first entry refused a record, else one
+          // past the first entry visited
+          if (round == 0) begin
+            m_start[cls-1] = first_refused >= 0 ? first_refused : (list[0] + 1) % NUM_ALLOC;
+            if (first_refused >= 0) seen.refused_starts++;
+            if (first_refused >= 0 && first_refused != (list[0] + 1) % NUM_ALLOC) seen.moved_starts++;
+          end
+          if (fill) break;
+          list = next_list;
         end
-        if (fill) break;
-        list = next_list;
       end
-    end
-  endfunction
+    endfunction
+  endclass
 
   // ------------------------------------------------------------------------
   // Stimulus
@@ -770,7 +775,7 @@ module rbl_dba_pass_tb
     m_state = state_mem;
     m_new = new_mem;
     m_rep = rep_mem;
-    model_build(free_start, records_start);
+    pass_model::build(free_start, records_start);
     tried = seen;
     seen = kept;
     m_start = kept_start;
@@ -1045,7 +1050,7 @@ module rbl_dba_pass_tb
     m_state = state_mem;
     m_new   = new_mem;
     m_rep   = rep_mem;
-    model_build(free_start, records_start);
+    pass_model::build(free_start, records_start);
 
     @(posedge clk);
     build_start <= 1'b1;
