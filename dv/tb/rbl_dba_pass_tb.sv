@@ -190,9 +190,14 @@ module rbl_dba_pass_tb
   longint  m_pass1_free;
   int      m_round_words        [NUM_ALLOC][8];
 
-  // Each class's start point lives in the unit from reset to reset, so the
-  // model keeps its own copy across builds and clears it wherever we reset
-  int      m_start              [NUM_CLASSES];
+  // Each class's hold and record points live in the unit from reset to
+  // reset, so the model keeps its own copies across builds and clears them
+  // wherever we reset. A class marks a hold-point round after a record-point
+  // one, so the next record-point round counts as one that came back.
+  int      m_hold_point         [NUM_CLASSES];
+  int      m_record_point       [NUM_CLASSES];
+  bit      m_record_used        [NUM_CLASSES];
+  bit      m_hold_between       [NUM_CLASSES];
 
   // What the model saw, so a test can show it reached its cases. A trial
   // build puts these back as they were.
@@ -220,9 +225,22 @@ module rbl_dba_pass_tb
     int refused_bursts;
     int refused_starts;
     int moved_starts;
+    int hold_rounds;
+    int record_rounds;
+    int record_rounds_unrefused;
+    int record_rounds_resumed;
   } seen_t;
 
   seen_t seen;
+
+  function automatic void clear_points();
+    foreach (m_hold_point[c]) begin
+      m_hold_point[c]   = 0;
+      m_record_point[c] = 0;
+      m_record_used[c]  = 0;
+      m_hold_between[c] = 0;
+    end
+  endfunction
 
   function automatic string show_state(input state_t s);
     return $sformatf(
@@ -286,6 +304,7 @@ module rbl_dba_pass_tb
       bit onu_seen[NUM_ONU];
       bit onu_record[NUM_ONU];
       longint weight_sum[NUM_CLASSES];
+      int unrecorded[NUM_CLASSES];
       longint reserve[NUM_CLASSES];
       bit reserve_counts[NUM_CLASSES][NUM_ONU];
       longint dbru_words = build_cfg.dbru_words;
@@ -305,7 +324,10 @@ module rbl_dba_pass_tb
         onu_seen[u]   = 0;
         onu_record[u] = 0;
       end
-      foreach (weight_sum[c]) weight_sum[c] = 0;
+      foreach (weight_sum[c]) begin
+        weight_sum[c] = 0;
+        unrecorded[c] = 0;
+      end
 
       // Pass 1
       for (int e = 0; e < NUM_ALLOC; e++) begin
@@ -411,6 +433,7 @@ module rbl_dba_pass_tb
         if (!o.low_power && c.surplus_class != CLASS_NONE && c.weight != 0 && demand > 0 && mc > 0)
         begin
           weight_sum[int'(c.surplus_class)-1] += c.weight;
+          if (!made) unrecorded[int'(c.surplus_class)-1]++;
         end
       end
 
@@ -448,14 +471,28 @@ module rbl_dba_pass_tb
         int first_refused;
         int refused_records;
         int refused_bursts;
+        bit from_record;
+        int start;
         if (weight_sum[cls-1] == 0) continue;
         share = ((free > reserve[cls-1] ? free - reserve[cls-1] : 0) << 16) / weight_sum[cls-1];
         if (reserve[cls-1] > 0) seen.reserved_shares++;
 
-        // First round from the start point
+        // First round from the record point when the free records cannot
+        // cover the class, else from the hold point
+        from_record = MAP_RECORDS - records < unrecorded[cls-1];
+        start = from_record ? m_record_point[cls-1] : m_hold_point[cls-1];
+        if (from_record) begin
+          seen.record_rounds++;
+          if (m_hold_between[cls-1]) seen.record_rounds_resumed++;
+          m_record_used[cls-1]  = 1;
+          m_hold_between[cls-1] = 0;
+        end else begin
+          seen.hold_rounds++;
+          if (m_record_used[cls-1]) m_hold_between[cls-1] = 1;
+        end
         list.delete();
         for (int k = 0; k < NUM_ALLOC; k++) begin
-          int e = (m_start[cls-1] + k) % NUM_ALLOC;
+          int e = (start + k) % NUM_ALLOC;
           if (m_eligible(e, cls)) list.push_back(e);
         end
         eligible_count = list.size();
@@ -577,10 +614,13 @@ module rbl_dba_pass_tb
             end
           end
 
-          // The start point moves to the first entry refused a record, else one
-          // past the first entry visited
+          // The point the round started from moves to the first entry refused
+          // a record, else one past the first entry visited
           if (round == 0) begin
-            m_start[cls-1] = first_refused >= 0 ? first_refused : (list[0] + 1) % NUM_ALLOC;
+            start = first_refused >= 0 ? first_refused : (list[0] + 1) % NUM_ALLOC;
+            if (from_record) m_record_point[cls-1] = start;
+            else m_hold_point[cls-1] = start;
+            if (from_record && first_refused < 0) seen.record_rounds_unrefused++;
             if (first_refused >= 0) seen.refused_starts++;
             if (first_refused >= 0 && first_refused != (list[0] + 1) % NUM_ALLOC) seen.moved_starts++;
           end
@@ -769,8 +809,14 @@ module rbl_dba_pass_tb
 
   function automatic void model_try(input int free_start, input int records_start);
     seen_t kept = seen;
-    int kept_start[NUM_CLASSES];
-    kept_start = m_start;
+    int kept_hold[NUM_CLASSES];
+    int kept_record[NUM_CLASSES];
+    bit kept_used[NUM_CLASSES];
+    bit kept_between[NUM_CLASSES];
+    kept_hold = m_hold_point;
+    kept_record = m_record_point;
+    kept_used = m_record_used;
+    kept_between = m_hold_between;
     m_cfg = cfg_mem;
     m_state = state_mem;
     m_new = new_mem;
@@ -778,7 +824,10 @@ module rbl_dba_pass_tb
     pass_model::build(free_start, records_start);
     tried = seen;
     seen = kept;
-    m_start = kept_start;
+    m_hold_point = kept_hold;
+    m_record_point = kept_record;
+    m_record_used = kept_used;
+    m_hold_between = kept_between;
   endfunction
 
   // The non-assured class runs seven rounds over a long list. Entries 0 to 3
@@ -1039,7 +1088,9 @@ module rbl_dba_pass_tb
     free_start = limit_build ? limit_free : build_cfg.frame_words;
     if (!limit_build && chance(30)) free_start = pick(0, free_start);
     records_start = 0;
-    if (mix == MIX_RECORDS) records_start = pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
+    // Every fourth records build has records to spare, so a class's record
+    // point must outlast a map that starts from its hold point
+    if (mix == MIX_RECORDS) records_start = build_number % 4 == 2 ? 0 : pick(MAP_RECORDS * 3 / 4, MAP_RECORDS);
     else if (mix == MIX_BUDGET && !limit_build && build_number % 2 == 1) records_start = MAP_RECORDS;
     else if (!limit_build && chance(20)) records_start = pick(0, 8);
     if (even_size > 0 && records_start > MAP_RECORDS - even_size) records_start = MAP_RECORDS - even_size;
@@ -1075,7 +1126,7 @@ module rbl_dba_pass_tb
       repeat (pick(1, 20 * NUM_ALLOC)) @(posedge clk);
       rst_n <= 1'b0;
       counting <= 1'b0;
-      foreach (m_start[c]) m_start[c] = 0;
+      clear_points();
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
@@ -1177,7 +1228,7 @@ module rbl_dba_pass_tb
     limit_build = 1'b0;
     free_init = '0;
     records_init = '0;
-    foreach (m_start[c]) m_start[c] = 0;
+    clear_points();
     build_number = int'($urandom % 1024);
     random_build_cfg();
     random_tables();
@@ -1237,6 +1288,10 @@ module rbl_dba_pass_tb
     metric("refused_for_burst", $sformatf("%0d", seen.refused_bursts));
     metric("start_points_at_refused", $sformatf("%0d", seen.refused_starts));
     metric("start_points_moved_on", $sformatf("%0d", seen.moved_starts));
+    metric("rounds_from_hold_point", $sformatf("%0d", seen.hold_rounds));
+    metric("rounds_from_record_point", $sformatf("%0d", seen.record_rounds));
+    metric("record_point_rounds_unrefused", $sformatf("%0d", seen.record_rounds_unrefused));
+    metric("record_point_rounds_after_hold", $sformatf("%0d", seen.record_rounds_resumed));
 
     // Each test must reach what it is about
     if (seen.share_passes == 0 || seen.surplus_grants == 0) tb_fail("no surplus grant made");
@@ -1255,6 +1310,8 @@ module rbl_dba_pass_tb
     if ((mix == MIX_RECORDS || mix == MIX_BUDGET) && seen.moved_starts == 0) begin
       tb_fail("no start point moved to a refused entry");
     end
+    if (mix == MIX_RECORDS && seen.record_rounds == 0) tb_fail("no first round from a record point");
+    if (mix == MIX_RECORDS && seen.hold_rounds == 0) tb_fail("no first round from a hold point");
     if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen.refused_bursts == 0) begin
       tb_fail("no entry refused for its burst cost before another pass");
     end
