@@ -1312,6 +1312,9 @@ module rbl_dba_pass_tb
     end
     if (mix == MIX_RECORDS && seen.record_rounds == 0) tb_fail("no first round from a record point");
     if (mix == MIX_RECORDS && seen.hold_rounds == 0) tb_fail("no first round from a hold point");
+    if (mix == MIX_RECORDS && seen.record_rounds_resumed == 0) begin
+      tb_fail("no record point kept through a map started from the hold point");
+    end
     if (mix == MIX_RANDOM && NUM_ALLOC <= MAP_RECORDS && seen.refused_bursts == 0) begin
       tb_fail("no entry refused for its burst cost before another pass");
     end
