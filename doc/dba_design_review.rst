@@ -11,8 +11,10 @@ way by a reviewer given the requirements and the changed specification (D23).
 D24 also came up after the design was built, and its fix was reviewed by a
 reviewer given the requirements and the changed specification, who worked
 cases through an independent model of the surplus rules (D25 to D28). D27
-and D28 were mended in the specification's text. D25 and D26 are still open,
-and their rows give the fix we propose. Each row keeps the failing case, its
+and D28 were mended in the specification's text. The fix of D25 and D26 was
+reviewed in the same way, again with an independent model of the surplus
+rules (D29 to D33). D29 and D33 were mended before the fix was taken into the
+design. D30 to D32 are still open. Each row keeps the failing case, its
 severity, what we changed and the test or run that covers it. Test names are
 those of the block's regression list.
 
@@ -269,12 +271,13 @@ Findings
        541 words a map on average and 831 at most. Over 256 maps a weight-1
        entry got 47 % more than its share among the entries with a record.
      - medium
-     - Proposed: an entry refused for want of a free record or of capacity
-       for its burst cost leaves the list, and its weight is not added to
-       ``W'``. Neither refusal can lift later in the map, because the record
-       count only grows and ``free`` only shrinks. In the same case the fill
-       pass then takes 4 words a map and the excess falls to 3.5 %.
-     - open
+     - An entry refused for want of a free record, or because its fixed cost
+       is above ``free``, leaves the list and adds no weight to ``W'``.
+       Neither refusal can lift later in the map. The first round of a class
+       that is short of records starts from a record point that moves to the
+       first entry the round refused, so the refusals go round the class
+       (D29).
+     - ``dba_surplus_record_limit`` (three builds)
    * - D26
      - The proportion target cannot hold in two cases the specification
        allows. With 64 saturated entries of one class on their own ONUs,
@@ -287,10 +290,11 @@ Findings
        the totals differ from the weights' proportion by -38.1 % to
        +52.4 %.
      - medium
-     - Proposed: the target holds in a class where every entry's share is at
-       least one word a map and no entry is refused a record. Under those
-       conditions the worst error we measured over 256 maps was 3.9 %.
-     - open
+     - The proportion target now covers the entries whose share is at least
+       a word a map, and the Surplus section says what the others take. The
+       record-limit case is mended with D25 for weights like those of D25.
+       What is still open near the record limit is D30.
+     - specification text; ``dba_surplus_record_limit`` (three builds)
    * - D27
      - The conditions in the targets name the burst overhead alone. One
        entry whose ONU has a 64-word overhead and PLOAMu pending, with
@@ -318,6 +322,67 @@ Findings
        reference model and the design do so.
      - the reference model's own tests (not in ``make test``); no top-level
        test reaches the case
+   * - D29
+     - With one start point that moves to the first entry the first round
+       refused a record, and one entry on when it refused none, a map short
+       of records followed by one that is not takes the point back. Minimum
+       build, 64 saturated weight-1 entries on 16 ONUs, ``FRAME_WORDS``
+       16,000, one directed allocation in even maps only: the same entry is
+       refused in every even map and ends 50 % under its share.
+     - high
+     - Each class keeps a hold point and a record point. The first round
+       starts from the record point when fewer records are free than the
+       class has eligible entries without one, and from the hold point
+       otherwise, and only the point it started from moves.
+     - ``unit_pass_records`` (record-point rounds kept through a round
+       from the hold point), and the reference model's own tests (not in
+       ``make test``)
+   * - D30
+     - A refused entry gets nothing in that map, and nothing carries what it
+       was owed into later maps, so near the record limit the proportion
+       target holds only while the refused weight is about the same in every
+       map. With 64 entries, 56 records, one weight-255 and 63 weight-1
+       entries, the weight-255 entry and the seven weight-1 entries refused
+       with it end about 10 % under their share, and the other 56 about 48 %
+       over. With 55 records held by entries of no class and one record left
+       for nine entries, eight of weight 255 and one of weight 1, the
+       weight-1 entry took 448,000 words in 256 maps against a share of
+       2,007.
+     - high
+     - None yet. Records would have to be handed out by weight, which needs
+       a record credit per entry that the state table does not hold. Listed
+       among the known issues.
+     - open, no test
+   * - D31
+     - The proportion target does not name the 14-bit record size. In the
+       Surplus section's example of five entries with weights 255, 60, 14,
+       3 and 1, the weight-255 entry is held to 16,383 words against a
+       proportional 49,939.
+     - medium
+     - None in the text. The tests measure the target against shares that
+       give an entry the record size caps its full record and divide the
+       rest by weight among the others.
+     - ``dba_surplus_capped``, ``dba_surplus_chain``
+   * - D32
+     - Pass 1 visits the table in order from entry 0 in every map. Minimum
+       build, 64 reporting entries with a DBRu due in every map and four
+       directed allocations a map: pass 1 runs out of records at entry 60 in
+       every map, so entries 60 to 63 never carry a DBRu, their demand stays
+       0, and their ONU never gets its FWI or PLOAMu placed.
+     - medium
+     - None yet. The case is older than D25's fix and was not changed by it.
+       A record point for pass 1 would spread the refusals as D29's does.
+       Listed among the known issues.
+     - open, no test
+   * - D33
+     - The text did not say whether an entry that needs a new record when
+       none is free counts as refused when its grant would have been 0 in
+       any case. The two readings give different grants from the next map
+       on.
+     - low
+     - The Surplus section says that such an entry is refused whatever its
+       grant would have been. The reference model and the design do so.
+     - no test reaches a case where the readings differ
 
 The named tests run in ``make test`` in the three builds (``dba_silent_onu``
 also in the test build whose grant counters start near their wrap), and the

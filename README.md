@@ -195,7 +195,9 @@ and the power state of every ONU. It runs on one 622.08 MHz clock.
   class's first round keeps back the burst cost and one word of every entry
   it has still to visit and starts one entry further on each map, so every
   eligible entry gets surplus in a map whose capacity for the class covers
-  that.
+  that. Near the record limit an entry refused a record leaves the class's
+  later rounds, and the next map short of records starts with the entries
+  refused, so the records go round the class.
 - Demand accounting on 24-bit grant counters with per-map snapshots, a report
   window of 2 to 7 maps, stale-report checks and a report FIFO of
   `2 * MAP_RECORDS + 64` that takes one report a cycle.
@@ -240,17 +242,17 @@ in the team simulator unless the table says otherwise.
 
 | Target | Measured | Make target, test |
 |---|---|---|
-| Every map holds exactly the reference model's beats | every beat of every map checked in 136 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
+| Every map holds exactly the reference model's beats | every beat of every map checked in 139 runs of the three builds (and the `gwrap` build), and in 12 runs from random register values in the open simulator, four in each build | `make test`, every `dba_*` test |
 | Fixed words every service interval, assured words up to demand | met in every map of every run | `make test`, `dba_fixed_assured`, `dba_soak` |
 | Granted payload never above reported demand plus fixed words | 0 words over, in all three builds | `make test`, `dba_over_grant` |
-| Surplus shares within 5 % of weight over 256 maps | worst 0.40 % (minimum), 0.52 % (default), 0.59 % (maximum) under saturation; 0.02 % in every build for a class whose two heaviest shares pass the 14-bit record size, 0.00 % in every build for a class whose first three records fill one after the other, and 0.22 % in every build for twelve weight-1 entries with 1.75 words each beyond their burst overheads | `make test`, `dba_surplus_saturation`, `dba_surplus_capped`, `dba_surplus_chain`, `dba_surplus_reserve` |
+| Surplus shares within 5 % of weight over 256 maps | worst 0.40 % (minimum), 0.52 % (default), 0.59 % (maximum) under saturation; 0.02 % in every build for a class whose two heaviest shares pass the 14-bit record size, 0.00 % in every build for a class whose first three records fill one after the other, 0.22 % in every build for twelve weight-1 entries with 1.75 words each beyond their burst overheads, and 0.16 % (minimum), 0.25 % (default) and 0.78 % (maximum) near the record limit, with 56 of 64, 248 of 256 and 504 of 640 saturated entries of weights 1 and 40 given a record in each map and every entry a record in 224, 248 and 201 or 202 of the 256 maps | `make test`, `dba_surplus_saturation`, `dba_surplus_capped`, `dba_surplus_chain`, `dba_surplus_reserve`, `dba_surplus_record_limit` |
 | No idle word while an eligible entry has demand and credit (within the conditions of the specification's Targets) | 0 unexplained idle words, 0 maps without surplus for an eligible entry, in all three builds; at a capacity of one word and one burst cost an entry, every entry had a record of at least one word in each of 256 maps with no idle word, for twelve weight-1 entries and for ten entries of two classes on four profiles with a shared ONU and PLOAMu pending | `make test`, `dba_surplus_saturation`, `dba_surplus_reserve` |
-| Build time within `24 * NUM_ALLOC + 512` cycles | worst 582 of 2,050 (minimum), 1,605 of 6,658 (default), 5,387 of 25,090 (maximum) in `dba_soak`, and 630 of 2,048 and 5,438 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows | `make test`, `dba_soak`, `dba_over_grant` |
+| Build time within `24 * NUM_ALLOC + 512` cycles | worst 582 of 2,050 (minimum), 1,605 of 6,658 (default), 5,204 of 25,090 (maximum) in `dba_soak`, 630 of 2,048 and 5,138 of 25,088 in `dba_over_grant`, each bound with two cycles added for the one report still waiting at a frame start where one was, as the specification allows, and 876 of 2,048, 3,180 of 6,656 and 8,556 of 25,088 near the record limit | `make test`, `dba_soak`, `dba_over_grant`, `dba_surplus_record_limit` |
 | Report intake at one per cycle | ready never low at line rate across frame starts, no report lost, in all three builds | `make test`, `dba_reports_line_rate` |
 | A report is used up once granted (review D5) | nothing granted from a used-up report over 1,080 maps, also across the grant counter's wrap | `make test`, `dba_silent_onu` |
 | Proofs: map within the frame and in start order, no write to the buffer being read, report FIFO loses and duplicates nothing, directed requests leave in order once | all four pass, three by 3-step induction and one by `abc pdr` induction, at 4 entries, 2 ONUs and 4 records | `make formal` |
 | Mutants: 30 one-line faults in copies of the RTL (deliberate test bugs) | 29 killed, 1 proved equivalent from reset by eqy (a1m20) | `make mutants` |
-| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,135 cells, 11,176 registers, 15,230.7 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 207.5 ps to spare by the synthesis tool's layout estimate, −14.7 ps worst and −14.7 ps total before repair, from the pass unit's registered config word to its weight-times-share product | `make synth-dba` |
+| Synthesis of the default build at 622.08 MHz, ASAP7 slow corner | 40,765 cells, 11,315 registers, 15,306.9 µm² (9,545.6 in macros: 14 fakeram7_128x64, 1 fakeram7_2048x39, 5 fakeregfile_128x64); met with 189.1 ps to spare by the synthesis tool's layout estimate, on the path from the pass unit's registered config word to its weight-times-share product, and with 21.9 ps worst and 0.0 ps total before repair, from the report port's sequence number to the report FIFO's RAM | `make synth-dba` |
 
 The testbench issues frame starts every `24 * NUM_ALLOC + 1,024` cycles, or as
 soon as a map has been read in the long tests, instead of every 77,760, to
@@ -260,11 +262,11 @@ keep the runs short.
 
 | Item | Status |
 |---|---|
-| Longest build not measured at the top level | The longest passes come with a full record count, which keeps every refused entry listed through every round, together with the build's four rounds after a third over a long list. The pass unit's bench measures pass 1 and the surplus at 1,536 (minimum), 4,663 (default) and 17,038 (maximum) cycles in `unit_pass_budget`, within its limit of `22 * NUM_ALLOC + 256`, which leaves `2 * NUM_ALLOC + 256` cycles of the bound for the directed step, the layout walk and publication. No top-level test reaches that case. |
+| Longest build not measured at the top level | The longest passes come with the build's four rounds after a third over a long list and a fill pass. The pass unit's bench measures pass 1 and the surplus at 1,081 (minimum), 4,538 (default) and 11,179 (maximum) cycles in `unit_pass_budget`, within its limit of `22 * NUM_ALLOC + 256`, which leaves `2 * NUM_ALLOC + 256` cycles of the bound for the directed step, the layout walk and publication. No top-level test reaches that case. The longest top-level builds measured are those of `dba_surplus_record_limit` (Build time row). |
 | Surplus share with many capped entries | A build runs at most four share rounds after a third, in all classes together. When only the record size caps shares in a build, as under saturation, at most four records of a map fill and the four rounds are always enough. A build in which demand or credit caps entries in more than four rounds after a third leaves what the last of them could not take to the fill pass, which gives it to the listed entries in list order, so such a class could cross 5 %. This follows from the specification's rules. No test reaches it. |
-| Entries refused a record stay listed (review D25) | Near the record limit, which table entries reach only in the maximum build or behind directed allocations, an entry refused a record keeps its weight in the later rounds, so its share of them is left to the fill pass, which gives it to the first listed entry. The design review's independent model of the specification's rules gave a weight-1 entry 47 % more than its share in a maximum build with 640 saturated entries on 128 ONUs. This case is older than the first round's hold and was not changed with it. No test runs it. |
-| Proportion target against the one-word minimum (review D26) | An entry whose share is below a word a map still wants a word in its class's first round, as the target that no eligible entry goes a map without surplus needs, so it takes more than its proportion (100.8 % over in the review's case of one weight-1 and 63 weight-255 entries at 12,096 words). Near the record limit the start point also decides which entries are refused a record, and the review's model found totals from 38.1 % under to 52.4 % over. Both come from the specification's rules and no test runs them. |
+| Proportion near the record limit (review D30) | A refused entry gets nothing in that map and carries nothing into later maps, so near the record limit the surplus proportion target holds only while the weight of the entries refused is about the same in every map, as in the weights of `dba_surplus_record_limit`. With unequal weights and many entries refused it can miss by far, and the design review's independent model gives cases in the minimum build. Handing out records by weight would need a record credit per entry. No test runs such a case. |
+| Pass 1 has no rotation (review D32) | Pass 1 visits the table from entry 0 in every map, so when directed and pass-1 records use up the record limit, the same last entries go without a record, a DBRu or their ONU's FWI and PLOAMu in every map. This is older than the surplus record rotation and was not changed with it. No test runs it. |
 | Pass bench saturate mix in the open simulator | `unit_pass_saturate` in the maximum build with seed 3 fails under `make test SIM=verilator`, and stands in the block's known-issues list for that simulator. Its random stimulus there holds no share to the record size in its 12 builds, so the bench's own check that the mix reached that case fails. Every table and count matched the bench's model. The team simulator's run, which `make test` uses by default, reaches the case and passes. |
-| First round's hold in the pass unit's bench | The bench's model follows the hold, the one-word want, the carried remainder and the start points, and every table matched in the ten runs of the list. Its stimulus barely reaches them: a grant cut by the hold only in `unit_pass_records` (22 times, all cut to nothing), and a carried remainder 3 to 24 times a run in the minimum and default builds but never in the maximum build's random and saturate runs. The bench counts these and does not fail on a zero count. The hold and the carry are run at the top level by `dba_surplus_reserve` in the three builds. |
+| First round's hold in the pass unit's bench | The bench's model follows the hold, the one-word want, the carried remainder, the refusals that leave the list and both start points, and every table matched in the ten runs of the list. Its stimulus barely reaches the hold: a grant cut by it only in `unit_pass_random` (10 times in the minimum build and 84 in the default, all cut to nothing, never in the maximum build), and a carried remainder 1 to 168 times a run. The bench counts these and does not fail on a zero count. The hold and the carry are run at the top level by `dba_surplus_reserve` in the three builds. |
 | Whole-build proof | The map-within-frame proof runs on the layout unit with the pass unit's output contract assumed. That contract is asserted in simulation only. |
 | Not run | Layout, equivalence and gate-level runs of this block, and coverage in the open simulator. The test plan's cover points are counted from the tests' own reports over the whole list, and `make test` fails on one never hit. |
