@@ -152,7 +152,7 @@ them without failing.
 | Late miss reports | A few miss reports land a cycle or more after the record's start (a start already past, a lead of 1, a start equal to that of a preceding record of size 0, an acceptance miss displaced by misses at consecutive starts), as the specification's Grant scheduler section states. |
 | Snapshot crossing at a 30 % slow main clock | `pair_snapshot_crossing` fails against the reference model in its 30 % slow round. The first frame sync after the wake comes 37,649 main cycles (0.69 of a frame in true time) after the last predicted frame start, the design strobes on it, and the model, which counts the half frame in main cycles, does not. The specification gives the relock rule only for a main clock within 100 ppm, so neither side is shown wrong. |
 | Ratio with only short receiver-off intervals | The wake correction is made only over 32 ticks or more. Where every receiver-off interval is shorter and ends at its first in-sync strobe, with no ordinary update between, the ratio is never updated, so under 1 ppm/s of wander it drifts until an ordinary update or a longer interval comes. Found by reasoning; no test reaches it. |
-| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. `.ci/run` on clean clones with an empty HOME passed in 17 minutes 18 seconds on eight cores (lint 4 s, design check under 1 s, `make test` 448 s, `make coverage` 397 s, proofs 31 s, mutants 153 s with every equivalence proof rerun) and in 49 minutes 21 seconds held to two (lint 4 s, `make test` 1,306 s, `make coverage` 1,330 s, proofs 53 s, mutants 264 s), about 101 and 96 CPU-minutes. The totals meet both aims. The controller's part was not timed apart from the allocation engine's, so that aim is not shown. Most of the time is the team simulator's `make test` and the open simulator's coverage list, both dominated by the long sleep runs. |
+| CI time | The aim is at most 30 minutes on eight cores and at most 75 held to two, with the controller's part at most two thirds of each. `.ci/run` on clean clones with an empty HOME passed in 19 minutes 35 seconds on eight cores (lint 6 s, design check under 1 s, `make test` 509 s, `make coverage` 451 s, proofs 34 s, mutants 170 s with every equivalence proof rerun) and in 58 minutes 29 seconds held to two (lint 6 s, `make test` 1,487 s, `make coverage` 1,640 s, proofs 68 s, mutants 303 s), about 127 and 114 CPU-minutes. The totals meet both aims. The controller's part was not timed apart from the allocation engine's, so that aim is not shown. Most of the time is the team simulator's `make test` and the open simulator's coverage list, both dominated by the long sleep runs. |
 
 ## Rubellite-DBA
 
